@@ -1,0 +1,89 @@
+# Anemone-CFAR build, lint and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD_DIR ?= build
+PYTHON ?= python3
+RESULTS := $(BUILD_DIR)/results
+
+include tools/tools.mk
+
+RTL_F := rtl/anm_cfar.f
+MODELS_F := dv/models/models.f
+CHECKERS_F := rtl/checkers.f
+MACRO_MODELS := $(shell cat $(MODELS_F))
+
+# Fragments add their targets to these lists
+UNIT_TESTS :=
+TOP_TESTS :=
+FORMAL_JOBS :=
+MODEL_TESTS :=
+-include $(wildcard dv/units/*/unit.mk)
+-include $(wildcard dv/formal/*/formal.mk)
+-include $(wildcard dv/tb/tb.mk)
+-include $(wildcard dv/model/model.mk)
+
+# Reduced build used by proofs and fast top-level runs
+SMALL_PARAMS := -GMAX_RANGE=64 -GMAX_DOPPLER=16
+
+.PHONY: help
+help:
+	@echo "make lint      Verilator -Wall and slang on the shipped builds"
+	@echo "make test      unit, model and top-level tests"
+	@echo "make elab      synthesis read of the whole design (latches, loops, drivers)"
+	@echo "make formal    SymbiYosys proofs"
+	@echo "make mutants   planted-fault runs"
+	@echo "make ci        what CI runs"
+
+# Lint
+
+.PHONY: lint lint-verilator lint-slang lint-checkers
+lint: lint-verilator lint-slang lint-checkers
+
+lint-verilator:
+	verilator --lint-only -Wall -f $(RTL_F) $(MACRO_MODELS) --top-module anm_cfar
+	verilator --lint-only -Wall -f $(RTL_F) $(MACRO_MODELS) --top-module anm_cfar $(SMALL_PARAMS)
+
+lint-slang:
+	slang -q -f $(RTL_F) $(MACRO_MODELS) --top anm_cfar
+	slang -q -f $(RTL_F) $(MACRO_MODELS) --top anm_cfar $(SMALL_PARAMS)
+
+# Checkers are linted with the design they bind to
+lint-checkers:
+	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -f $(RTL_F) -f $(CHECKERS_F) $(MACRO_MODELS) --top-module anm_cfar
+	slang -q -f $(RTL_F) -f $(CHECKERS_F) $(MACRO_MODELS) --top anm_cfar
+
+# Synthesis read
+
+.PHONY: elab
+elab:
+	$(call elab_run,anm_cfar,$(RTL_F),$(MACRO_MODELS))
+
+# Tests: every test target runs even when an earlier one fails, and the
+# summary line counts them
+
+TEST_TARGETS := $(UNIT_TESTS) $(MODEL_TESTS) $(TOP_TESTS)
+
+.PHONY: test
+test:
+	@rm -rf $(RESULTS)
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -k $(addprefix $(RESULTS)/,$(addsuffix .status,$(TEST_TARGETS))) || true
+	@$(PYTHON) dv/scripts/summarize.py $(RESULTS) $(TEST_TARGETS)
+
+$(RESULTS)/%.status:
+	@mkdir -p $(RESULTS)
+	@echo "running $*"
+	@if $(MAKE) --no-print-directory $* > $(RESULTS)/$*.log 2>&1; then echo pass > $@; else echo fail > $@; fi
+
+.PHONY: formal
+formal: $(FORMAL_JOBS)
+
+.PHONY: ci
+ci: lint elab test
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD_DIR)

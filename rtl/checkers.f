@@ -1,0 +1,1 @@
+rtl/checkers/anm_handshake_chk.sv
