@@ -1,0 +1,286 @@
+============================
+Anemone-CFAR architecture
+============================
+
+Anemone-CFAR reads up to four looks of a radar cube, squares and sums the 192
+channels of each cell into a 32-bit power word, and keeps a sliding band of
+power rows on chip. A CFAR runs over that band at one cell a cycle, and cells
+that pass the per-look tests, the fusion rule and the local-maximum filter are
+written out as 32-byte records, each with a copy of the cell's channel data for
+each look. Everything runs on one clock at 320 MHz in ASAP7. This page explains
+how the work is split and why. The exact behaviour at the ports and registers, with
+every number a verifier needs, is in the interface specification
+(``doc/interface.rst``).
+
+
+Units
+=====
+
+::
+
+        APB                                               AXI read           AXI write
+         |                                                  |   ^                ^
+       regs <--> ctl ------- fill and read-back runs ----> axi_rd              axi_wr
+                                                          ID0 |  ID1             ^   ^
+                                                              |    \__ gather __/    |
+                             map read-back beats              |          ^           |
+                  rowbuf <------------------------------------+          |       map words
+                    ^   \                                     v          |           |
+                    |    scan columns -> winsum -> decide -> peak -------+           |
+                    |               \---> os -----/                                  |
+                    +------------------------------ integ <-- cube beats (ID0) ------+
+
+=========  ======================================================================
+Unit       Job
+=========  ======================================================================
+regs       APB slave, registers, job staging and the four-deep job queue, the
+           threshold table RAM, the active-job shadow, the result queue, error
+           capture and the interrupt
+ctl        Job sequencer: config check, table copy, k' table, fill order and
+           run addresses, read-back gating, completion, abort, unwinding and
+           the watchdog
+axi_rd     AR and R for two clients. Cuts runs into bursts, keeps at most 16
+           in flight, reserves buffer space before issue, returns data in order
+           per client and captures error responses
+axi_wr     AW, W and B for the map writer and gather. Packs map words into
+           beats, cuts runs into bursts, issues a burst only once all its data
+           is buffered, acknowledges requests in order
+integ      Eight square-law lanes and a 39-bit accumulator per cell, channel
+           mask, shift with round half to even, saturation count
+rowbuf     24 row slots of 512 cells for four looks, filled from integ or from
+           map read-back, and the scan controller that reads one window column
+           a cycle
+winsum     Running range sums with guard exclusion and edge counts, Doppler arm
+           sums, censored sums and counts, fused power of three rows
+os         Sorted range-line window per look, rank select and sum of the k'
+           smallest
+decide     The seven estimators, the pipelined multiply-compare per look, and
+           k-of-L or pooled fusion
+peak       Local-maximum filter, parabolic offsets and the log2-based SNR
+gather     Detection queue, cap, snapshot fetch and write, record write, and
+           the record count on write completion
+=========  ======================================================================
+
+RAMs and FIFOs sit behind our wrappers (``anm_ram_sp``, ``anm_ram_1r1w``,
+``anm_fifo``). Arrays over 4,096 bits become ASAP7 macros inside the wrapper,
+and smaller ones stay in flops. The macros are one-port with no write mask,
+which shapes the row buffer and the AXI read buffer below.
+
+A job is copied into an active shadow when it starts, so every unit reads stable
+parameters for the whole job and software can stage the next job straight away.
+The job's threshold row (and, for pooled fusion, its region of four rows) is
+copied into decide's own shadows at the same time. The per-look shadow is 128
+entries of flops with four read ports, one per look, and the pooled shadow is a
+512-entry RAM.
+
+
+Order of work in a frame
+========================
+
+The scan wants rows c-W to c+W on chip for CUT row c, where W = max(Td+Gd, 1).
+W is at least 1 because the local-maximum filter needs rows c-1 and c+1 even
+without Doppler training. Doppler wraps, so row 0 needs rows D-W to D-1, which a
+naive order would integrate last. We do not want to integrate any row twice,
+because integration is where all the bandwidth goes.
+
+So ctl starts the frame at row D-W. Fill index i (0 to D-1) integrates row
+(D-W+i) mod D for each look, writes its map row and stores it in slot i mod 24.
+Fill indices D to D+2W-1 then read back the first 2W rows from the maps in
+memory instead of integrating them again. The read-back of a row waits until
+every map write of that row has its response, so it always sees the data. CUT
+row c is scanned once fill index c+2W is in, using the slots of fill indices c
+to c+2W, and records come out in scan order.
+
+With W at most 11 the window uses at most 23 slots, so the 24th is always free
+for the next fill. That is our row prefetch. The slot of fill index i is freed
+once the scan of CUT row min(i, D-1) has read its last column. The min matters
+because read-back slots are only ever read by the last scans of the frame, and
+without it they were never freed (review finding 1). Slot states, fill and scan
+indices, running sums and the os windows are all cleared at each job start.
+
+The read-back costs 2W rows of map reads per look, about 0.1% of the cube
+traffic. Its words go into the slots by read-modify-write, two port cycles a
+word, which at W = 11 adds about 45,000 cycles (0.6%) to a two-look frame.
+
+Cube reads are address runs. With ``range_stride`` = 768 a look row is one run
+of 24R beats, otherwise each cell is its own 24-beat run. axi_rd cuts a run at
+4 KB boundaries and issues a piece of up to 24 beats as one burst, so a cell
+that does not cross 4 KB costs one burst rather than two. Longer pieces go out
+as 16-beat bursts. Snapshots use ARID 1 and their own buffer pool so that they
+never queue behind cube data. All writes use one AWID, so write responses come
+back in issue order and the record count can advance in scan order.
+
+
+Scan pipeline
+=============
+
+For CUT row c the scan controller steps the leading-edge column q = r+Gr+Tr
+from 0 to R-1+Gr+Tr, so a row takes R+Gr+Tr steps, at most 548. At each step it
+reads the CUT row's slot at column q (the cell entering the leading range arm)
+and each other window slot at column r+1 (the Doppler arms and the peak
+neighbours). Each slot is its own macro with its own address, and one word
+holds all looks of a cell, so a whole column is one read per slot. The fill slot
+is written by read-modify-write, which costs nothing because no scan reads it.
+
+From the rowbuf read to gather's detection queue the pipeline has no internal
+stall. Each cell moves as one valid bundle through winsum and os (which present
+it exactly ``ANM_CELL_LATENCY`` cycles after the scan step), decide and peak.
+Units that need side data, such as peak's neighbourhood powers and the SNR
+sums, carry it along at fixed latency.
+
+Only a few recurrences have to close in one cycle: the integ accumulator, the
+winsum running sums (a three-input add), the os insert and delete, and the AXI
+credit counters. Everything else is pipelined for about two 32-bit adds a stage:
+the integ squares and adder tree, the T*Z products as partial products over
+several stages, the compares, the rank select and sum tree over up to 64 ranked
+entries, the log2 table and one quotient bit per divider stage.
+
+The os window spans at most 2*32+2*4+1 = 73 cells. It is kept sorted with one
+insert (the new leading cell) and one delete (the oldest, found by its position
+tag) per step. Entries carry their position, so rank select and the k'-smallest
+sum count only training cells inside the map, never guard, CUT or void entries.
+
+
+Flow control and deadlock
+=========================
+
+Flow control sits at the scan issue only. A column issues when its window slots
+are complete and gather's detection queue has room for every cell that may still
+be in flight (``ANM_PIPE_MAX`` plus a margin). When gather falls behind, the scan
+waits. Then the fill waits for a free slot, integ stalls, and axi_rd stops
+issuing client 0 bursts because it cannot reserve buffer space.
+
+This chain cannot deadlock, for three reasons. Every wait points downstream to a
+unit that drains without help from upstream: gather needs only snapshot reads
+and writes, and snapshot reads have their own ID and their own buffer pool, so
+they never wait behind a cube burst that cannot land. axi_rd reserves buffer
+space before it issues a burst, so an R beat always has somewhere to go and the
+R channel never backs up into the peer. axi_wr issues an AW only when all of its
+W beats are buffered, so a write burst once started always completes. axi_wr
+also keeps separate buffer space for map words and gather data. A map burst that
+is still being packed waits on integ, which may itself be waiting on gather, so
+it must never hold space that gather needs. With that, no unit waits on a unit
+downstream of itself through a shared resource.
+
+A job also never waits at its end. It starts only when it can reserve its entry
+in the result queue, so software that is slow to pop results delays the next
+job but never stalls the running one (review finding 5).
+
+
+Errors, abort and the watchdog
+==============================
+
+A config error ends a job before it issues any AXI traffic. For everything else
+the job unwinds. ctl raises ``unwind``, and from then on no unit starts new
+work. axi_rd takes and drops all outstanding R beats, axi_wr finishes the W
+beats of bursts it has committed to and takes all B responses. When both are
+idle, ctl pulses ``job_clear`` to return all units to their start state and then ends the
+job with its status.
+
+The point of waiting is that a job is reported ended only when all its AXI
+transactions have completed. Otherwise a write could land in memory that
+software had already reused (review finding 6). The watchdog raises its
+interrupt cause at once, so software learns about a stuck job without waiting
+for the drain, and the OUTSTANDING register shows what is still in flight. A
+peer that never answers can only be recovered by resetting the block and the
+peer together.
+
+The first error response of a job is captured with its address, response and
+source. Errors, the config check and the watchdog halt the job queue until
+software resumes it. An abort empties the queue instead.
+
+
+Budgets
+=======
+
+================  ===============================================================
+Item              Figure
+================  ===============================================================
+Default frame     2 looks x 512 x 256 cells x 192 channels = 50.3 M samples,
+                  6.29 M beats
+Reader, rows      16 bursts x 16 beats = 256 beats in flight against about 218
+                  cycles of round trip at 200 cycles of latency. The R channel
+                  limit of 0.9 beat a cycle (10% stalls) is reached: 7.2 samples
+                  a cycle against the 6.8 target, 22 ms a frame.
+Reader, cells     24-beat bursts, 10 in flight in the 256-beat pool, 1.06 beats
+                  a cycle of capacity. Rows where every cell crosses 4 KB drop to
+                  0.85, at most 2 rows in 16, so the frame averages about 0.89.
+Read buffer       Written and read every cycle, so two one-port banks or a
+                  double-width word (review finding 3)
+Row scan          At most 548 steps plus the pipeline, against about 27,000
+                  cycles to fill a two-look row
+Row buffer        24 x 512 x 4 x 32 bits = 1,572,864 bits
+Threshold table   4,096 x 24 bits, a 128 x 24-bit per-look shadow in flops and a
+                  512 x 24-bit pooled shadow RAM
+Detection cost    24L read beats and 24L+1 write beats, so 4,096 two-look
+                  detections are about 3% of a frame
+Widths            Map word 32 bits, cell sum 39, window sum 39 (pooled 41), WCA Z
+                  55 (pooled 57), CUT side up to 73 and T*Z up to 81 bits
+================  ===============================================================
+
+
+Unit interfaces
+===============
+
+The top level (``rtl/anm_cfar.v``) wires the units, and ``rtl/anm_defs.vh``
+holds the shared widths, fields and encodings. All units keep these
+conventions.
+
+* All handshakes are valid and ready. A transfer happens on a rising edge with
+  both high. Valid never depends combinationally on ready, and the payload holds
+  still while valid is high and ready low.
+* ``job_cfg`` is the active-job shadow. It changes only in the cycle after
+  ``job_start`` and is stable from ``job_clear`` to the next ``job_start``. A unit
+  registers derived values at ``job_clear`` if they sit on a critical path.
+* ``job_clear`` is a one-cycle pulse from ctl, sent after the config check and
+  again at the end of an unwind. Each unit returns all job state to its start
+  value.
+* ``unwind`` is a level from ctl. Units start no new work while it is high.
+* ``idle`` from a unit means it holds no job work and has nothing outstanding.
+
+================  ===============  =================================================
+Between           Signals          Content
+================  ===============  =================================================
+regs, ctl         job_pending,     Start handshake. job_pending means a job is
+                  job_start,       queued, the queue is not halted and a result
+                  job_end          entry can be reserved. job_end carries the status
+                                   and the config error bits. regs samples the
+                                   record count, overflow and saturation count in
+                                   that cycle.
+regs, ctl         abort_req,       Abort pulse (regs has already emptied the
+                  timeout,         queue), watchdog pulse, budget, and status bits
+                  watchdog_budget  for STATUS
+ctl, regs         table_busy,      ctl owns the table RAM while table_busy is high
+                  tbl_rd_*         and reads it with one cycle of latency
+ctl, decide       sh_wr_*          Table row copy into the per-look shadow (address
+                                   0 to 127), then the pooled region (0 to 511)
+ctl, os           kp_wr_*          k' for n = 0 to 64, computed without a divider
+ctl, axi_rd       rd0_cmd_*        One command per address run: address, beats,
+                                   tag (sink, look, row end)
+gather, axi_rd    rd1_cmd_*        Snapshot runs of 24 beats
+axi_rd, sinks     cube_*,          Beats of each client in order, with tag and last
+                  mapbk_*, snap_*  of run. Errors pulse err_* once per failing burst.
+integ, rowbuf     rb_valid/ready,  One word forked to rowbuf and axi_wr with their
+                  mw_valid/ready   own handshakes, in cube order, with look and row end
+axi_wr, ctl       map_row_ack      One pulse per look row when all its responses
+                                   are in, in order, gating the read-back
+rowbuf, winsum    sc_*             One scan step: lead column data, the window
+                                   column of every slot, slot masks for arms A and
+                                   B and rows c-1 and c+1, first, last and frame
+                                   last
+gather, rowbuf    det_room         A step may issue only while it is high
+winsum, decide    ws_*             Per look CUT, U, V, A, B, edge counts and the
+                                   censored sums and counts, plus the fused power
+                                   of rows c-1, c and c+1
+os, decide        os_look          Per look k'-th smallest, n, k' and the sum of
+                                   the k' smallest, in the same cycle as ws_*
+decide, peak      dc_*             Per-look decisions, fused decision, CUT words,
+                                   fused powers and the SNR sums
+peak, gather      pk_*             One detection with all record fields, in scan
+                                   order, and the frame end
+gather, axi_wr    gw_req_*,        Write request (address, beats), then its beats.
+                  gw_data_*,       gw_ack pulses once per request when all its
+                  gw_ack           responses are in.
+gather, regs      record_count,    Sampled by regs at job end
+                  overflow
+================  ===============  =================================================

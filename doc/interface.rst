@@ -1,0 +1,926 @@
+=======================================
+Anemone-CFAR interface specification
+=======================================
+
+Anemone-CFAR takes jobs from software over APB. A job names up to four looks of a
+radar cube in memory. The block integrates the channel power of each cell into a
+32-bit power map per look and writes the maps back to memory. It then runs a
+two-dimensional CFAR over the maps, fuses the looks and writes one 32-byte record
+per detection, together with a snapshot of that cell's channel data for each
+look. This page defines everything that can be seen at the ports and registers.
+The reference model and the tests are written from it alone, and where the RTL
+and this page disagree, this page decides which one is fixed.
+
+Numbers are decimal unless written in hex (``0x``). Bit ranges are written
+``[msb:lsb]``. Every sum, product and comparison in the datapath is an exact
+integer operation with no truncation.
+
+
+Ports
+=====
+
+There is one clock and one synchronous reset. The ports are sampled on, and
+change after, the rising edge of ``clk``.
+
+================  =====  =====  =================================================
+Port              Dir    Width  Meaning
+================  =====  =====  =================================================
+clk               in     1      Clock, 320 MHz target
+rst_n             in     1      Synchronous reset, active low
+s_apb_psel        in     1      APB4 select
+s_apb_penable     in     1      APB4 enable (access phase)
+s_apb_pwrite      in     1      APB4 write
+s_apb_paddr       in     16     Byte address of the register
+s_apb_pwdata      in     32     Write data
+s_apb_pstrb       in     4      Write strobes, see `APB access rules`_
+s_apb_pprot       in     3      Ignored
+s_apb_prdata      out    32     Read data
+s_apb_pready      out    1      Transfer done, low in wait states and in reset
+s_apb_pslverr     out    1      Transfer failed, valid with ``s_apb_pready``
+m_axi_awvalid     out    1      Write address valid
+m_axi_awready     in     1      Write address ready
+m_axi_awid        out    4      Always 0
+m_axi_awaddr      out    40     Burst start address, a multiple of 32
+m_axi_awlen       out    8      Beats minus one, 0 to 15
+m_axi_awsize      out    3      Always 5 (32 bytes a beat)
+m_axi_awburst     out    2      Always INCR (``01``)
+m_axi_awcache     out    4      Always ``0011`` (normal, non-cacheable, bufferable)
+m_axi_awprot      out    3      Always ``000``
+m_axi_wvalid      out    1      Write data valid
+m_axi_wready      in     1      Write data ready
+m_axi_wdata       out    256    Write data, byte k of the beat in bits [8k+7:8k]
+m_axi_wstrb       out    32     Byte strobes, all ones except the last beat of a
+                                map row (see `Power map`_)
+m_axi_wlast       out    1      Last beat of the burst
+m_axi_bvalid      in     1      Write response valid
+m_axi_bready      out    1      Write response ready
+m_axi_bid         in     4      Not used, responses must return in AW order
+m_axi_bresp       in     2      Write response
+m_axi_arvalid     out    1      Read address valid
+m_axi_arready     in     1      Read address ready
+m_axi_arid        out    4      0 for cube and map read-back, 1 for snapshots
+m_axi_araddr      out    40     Burst start address, a multiple of 32
+m_axi_arlen       out    8      Beats minus one, 0 to 23
+m_axi_arsize      out    3      Always 5
+m_axi_arburst     out    2      Always INCR
+m_axi_arcache     out    4      Always ``0011``
+m_axi_arprot      out    3      Always ``000``
+m_axi_rvalid      in     1      Read data valid
+m_axi_rready      out    1      Read data ready
+m_axi_rid         in     4      Read ID, must be one the block issued
+m_axi_rdata       in     256    Read data
+m_axi_rresp       in     2      Read response
+m_axi_rlast       in     1      Last beat of the burst
+irq               out    1      Level interrupt, from a flop
+================  =====  =====  =================================================
+
+The AXI port has no lock, QoS, region or user signals, so the interconnect
+should tie them to their normal-access defaults. The peer must follow AXI4. In
+particular, read data of one ID returns in order, write responses return in AW
+order, and ``m_axi_rlast`` marks the last beat of each read burst. An ID that
+the block did not issue gives undefined results.
+
+Parameters
+----------
+
+===========  =======  ==========================================================
+Parameter    Default  Meaning
+===========  =======  ==========================================================
+MAX_RANGE    512      Largest range size R a job may use (at most 512)
+MAX_DOPPLER  256      Largest Doppler size D a job may use (at most 256)
+===========  =======  ==========================================================
+
+Smaller values are used for formal proofs and for layout at reduced sizes. A job
+that asks for more gets a config error (RANGE or DOPPLER).
+
+
+Clock and reset
+===============
+
+The block is one clock domain, and a reset always resets all of it. In each
+cycle in which ``rst_n`` is low, ``s_apb_pready``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready`` and ``m_axi_rready`` are
+low, so no port accepts a transfer while the block is in reset. These outputs
+are therefore gated by ``rst_n`` and do not wait for a clock edge. ``irq`` is low
+from the first rising edge in reset. The other outputs are undefined during
+reset.
+
+Reset returns the registers to the reset values in the tables below, empties
+both queues, clears the queue halt and forgets all jobs and all outstanding
+AXI transactions. The threshold table RAM keeps unknown contents and must be
+loaded before use. Because outstanding transactions are forgotten, the AXI peer
+must be reset together with the block. An APB access in progress when reset is
+asserted is abandoned and must be started again.
+
+An APB access whose setup phase falls in the first cycle with ``rst_n`` high is
+answered normally, with the same wait states and results as at any later time.
+
+
+Normal operation
+================
+
+Software loads the threshold table once, writes a job into the staging
+registers and writes ``CTRL.PUSH``. The job enters a four-deep job queue, and
+the staging registers keep their values, so the next job can be edited and
+pushed at once. The head job starts when the block is free, the queue is not
+halted and the result queue has room for its entry. At its start the job is
+copied into an active set of registers, its table row is copied into the
+decision unit, and it runs from cube to records. When it ends, a result entry
+is added to a four-deep result queue and ``IRQ_STATUS.JOB_END`` is set.
+Software reads the ``RESULT_*`` registers and writes ``CTRL.POP``.
+
+A minimal sequence for one job:
+
+1. Write ``TABLE_ADDR`` = 0, then the 4,096 entries to ``TABLE_DATA``.
+2. Write the staging registers (``0x100`` to ``0x1F4``), with the ``CHMASK``
+   words set to ``0xFFFFFFFF`` to use all channels.
+3. Write ``IRQ_EN`` = 1 and ``CTRL`` = 1 (PUSH).
+4. Wait for ``irq``. Read ``RESULT_STATUS``, ``RESULT_RECORDS``, ``RESULT_SAT``
+   and ``RESULT_TAG``.
+5. Write ``CTRL`` = 8 (POP) and ``IRQ_STATUS`` = 1.
+
+
+Registers
+=========
+
+APB access rules
+----------------
+
+Registers are 32 bits wide at byte offsets that are multiples of 4. An
+access completes with no wait state, except for these:
+
+* A read of ``TABLE_DATA`` takes one or two wait states.
+* An access to ``TABLE_DATA`` while a job's start-up table copy runs waits until
+  the copy has ended (at most 640 cycles plus a few).
+
+A bus master must accept any number of wait states. ``s_apb_pprot`` is ignored.
+``s_apb_pstrb`` is ignored on reads. A write changes a register only when
+``s_apb_pstrb`` is ``1111``. A write with any other strobe value answers
+PSLVERR and changes nothing.
+
+An access answers PSLVERR, has no effect and reads 0 in these cases:
+
+* the address is not in the register map (including any address whose two low
+  bits are not zero, and the gaps of the map),
+* a write to a read-only register,
+* a write with a partial strobe.
+
+A ``CTRL`` write whose PUSH or POP is refused also answers PSLVERR, as described
+under `CTRL`_.
+
+Unused bits of a register read as 0 and ignore writes. ``CTRL`` reads as 0.
+
+Register map
+------------
+
+======  =================  ======  ============  ==================================
+Offset  Name               Access  Reset         Description
+======  =================  ======  ============  ==================================
+0x000   ID                 RO      0x414E4D01    Block identifier and version
+0x004   CTRL               WO      0             Queue actions, write one to act
+0x008   STATUS             RO      0             Job, queue and table state
+0x00C   IRQ_EN             RW      0             Interrupt enables
+0x010   IRQ_STATUS         W1C     0             Interrupt causes
+0x014   WATCHDOG           RW      0             Job cycle budget, 0 disables it
+0x018   ERR_INFO           RO      0             First AXI error of the job
+0x01C   ERR_ADDR_LO        RO      0             Its burst address, bits [31:0]
+0x020   ERR_ADDR_HI        RO      0             Its burst address, bits [39:32]
+0x024   OUTSTANDING        RO      0             AXI bursts in flight
+0x028   RESULT_TAG         RO      0             Head result, job tag
+0x02C   RESULT_STATUS      RO      0             Head result, status and flags
+0x030   RESULT_RECORDS     RO      0             Head result, records written
+0x034   RESULT_SAT         RO      0             Head result, saturated map words
+0x038   TABLE_ADDR         RW      0             Threshold table entry index
+0x03C   TABLE_DATA         RW      unknown       Threshold table entry at TABLE_ADDR
+0x040   CFG_ERR            RO      0             Config check failures of the job
+0x100   JOB_CTRL           RW      0             Looks, estimator, fusion, filter
+0x104   JOB_SIZE           RW      0             Range and Doppler sizes
+0x108   JOB_WINDOW         RW      0             Training and guard cells
+0x10C   JOB_INTEG          RW      0             Integration shift
+0x110   JOB_CENSOR         RW      0             Censor threshold
+0x114   JOB_OSRANK         RW      0             OS and CMLD rank k
+0x118   JOB_WEIGHTS        RW      0             WCA weights
+0x11C   JOB_CAP            RW      0             Detection cap
+0x120   JOB_TROWS          RW      0             Threshold row and pooled region
+0x124   JOB_TAG            RW      0             Tag returned in the result
+0x128   REC_BASE_LO        RW      0             Record base, bits [31:0]
+0x12C   REC_BASE_HI        RW      0             Record base, bits [39:32]
+0x130   SNAP_BASE_LO       RW      0             Snapshot base, bits [31:0]
+0x134   SNAP_BASE_HI       RW      0             Snapshot base, bits [39:32]
+0x140   CHMASK0..CHMASK5   RW      0             Channel mask, six words to 0x154
+0x180   LOOK0 block        RW      0             Look 0 addresses, see below
+0x1A0   LOOK1 block        RW      0             Look 1 addresses
+0x1C0   LOOK2 block        RW      0             Look 2 addresses
+0x1E0   LOOK3 block        RW      0             Look 3 addresses
+======  =================  ======  ============  ==================================
+
+Each look block holds six registers. Offsets 0x18 and 0x1C of a block are not
+mapped.
+
+======  ============  ======  =====  ============================================
+Offset  Name          Access  Reset  Description
+======  ============  ======  =====  ============================================
++0x00   CUBE_LO       RW      0      Cube base, bits [31:0]
++0x04   CUBE_HI       RW      0      Cube base, bits [39:32] in [7:0]
++0x08   DSTRIDE       RW      0      Doppler stride in bytes, 32 bits
++0x0C   RSTRIDE       RW      0      Range stride in bytes, 32 bits
++0x10   MAP_LO        RW      0      Power map base, bits [31:0]
++0x14   MAP_HI        RW      0      Power map base, bits [39:32] in [7:0]
+======  ============  ======  =====  ============================================
+
+The ``*_HI`` registers of the 40-bit addresses (REC_BASE_HI, SNAP_BASE_HI,
+CUBE_HI, MAP_HI and ERR_ADDR_HI) use bits [7:0].
+
+CTRL
+----
+
+======  ======  ======  =====================================================
+Bit     Field   Access  Action when written with 1
+======  ======  ======  =====================================================
+0       PUSH    WO      Copy the staging registers into the tail of the job
+                        queue
+1       ABORT   WO      Empty the job queue and abort the running job
+2       RESUME  WO      Clear the queue halt
+3       POP     WO      Remove the head of the result queue
+======  ======  ======  =====================================================
+
+Several bits in one write act in the order ABORT, RESUME, POP, PUSH, each seeing
+the result of the ones before it. Thus ABORT with PUSH leaves the new job alone
+in the queue. A PUSH that finds the queue full, or a POP that finds the
+result queue empty, is skipped and the write answers PSLVERR. The other actions
+of that write still take effect. The queues are judged as they stood before the
+cycle of the write, so a job that starts, or a result that arrives, in that same
+cycle does not change the outcome.
+
+STATUS
+------
+
+=======  ==========  ======  =====  ===============================================
+Bits     Field       Access  Reset  Description
+=======  ==========  ======  =====  ===============================================
+0        BUSY        RO      0      A job has started and has not ended
+1        HALTED      RO      0      The job queue is halted, no job starts
+2        TABLE_BUSY  RO      0      The start-up table copy is running
+3        UNWINDING   RO      0      The running job is unwinding (error, abort,
+                                    timeout)
+[6:4]    JOBQ        RO      0      Jobs in the job queue, 0 to 4 (the running job
+                                    is not counted)
+[10:8]   RESQ        RO      0      Entries in the result queue, 0 to 4
+=======  ==========  ======  =====  ===============================================
+
+Interrupts
+----------
+
+``IRQ_EN`` and ``IRQ_STATUS`` share one layout. ``IRQ_STATUS`` bits are set by
+the events below and cleared by writing 1. When an event sets a bit in the same
+cycle as a write clears it, the bit stays set. The ``irq`` output is a flop that
+takes ``|(IRQ_STATUS & IRQ_EN)`` each cycle and follows a change of either
+register one cycle later.
+
+====  ========  ======  =====  ====================================================
+Bit   Field     Access  Reset  Set when
+====  ========  ======  =====  ====================================================
+0     JOB_END   W1C     0      Any job ends and its result entry is added
+1     ERROR     W1C     0      A job ends with status CONFIG or BUS
+2     TIMEOUT   W1C     0      The watchdog of the running job expires (at once,
+                               before the job has unwound)
+====  ========  ======  =====  ====================================================
+
+WATCHDOG
+--------
+
+Bits [31:0] hold a budget in clock cycles, RW, reset 0. A job samples the value
+when it starts. The watchdog counts the cycles from the job's start and expires
+when the count reaches the budget while the job is neither ended nor unwinding.
+A budget of 0 disables it. Writes never affect a job that has already started.
+
+ERR_INFO and ERR_ADDR
+---------------------
+
+These registers hold the first AXI error response of the most recent job. They
+are cleared when a job starts and are then written once, by the first read or
+write burst of that job whose response is not OKAY. A read burst and a write
+burst that fail in the same cycle capture the read. Later errors of the same job
+are not recorded.
+
+=======  ======  ======  =====  ==================================================
+Bits     Field   Access  Reset  Description
+=======  ======  ======  =====  ==================================================
+0        VALID   RO      0      An error has been captured
+[2:1]    RESP    RO      0      The response (2 SLVERR, 3 DECERR, 1 EXOKAY)
+[5:4]    SOURCE  RO      0      0 cube or map read-back read, 1 snapshot read,
+                                2 map write, 3 snapshot or record write
+=======  ======  ======  =====  ==================================================
+
+``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the start address (AxADDR) of the failing
+burst, not the address of the failing beat. The block never asks for exclusive
+access, so EXOKAY is treated as an error like SLVERR and DECERR.
+
+OUTSTANDING
+-----------
+
+=========  =====  ======  =====  ================================================
+Bits       Field  Access  Reset  Description
+=========  =====  ======  =====  ================================================
+[4:0]      RD     RO      0      Read bursts issued whose last beat has not
+                                 arrived, 0 to 16
+[20:16]    WR     RO      0      Write bursts issued whose response has not
+                                 arrived, 0 to 31
+=========  =====  ======  =====  ================================================
+
+Result queue
+------------
+
+The ``RESULT_*`` registers show the head of the result queue. Reading them does
+not remove it, ``CTRL.POP`` does. When the queue is empty all fields read 0.
+
+================  =======  ========  ======  =====  ======================================
+Register          Bits     Field     Access  Reset  Description
+================  =======  ========  ======  =====  ======================================
+RESULT_TAG        [15:0]   TAG       RO      0      JOB_TAG of the job
+RESULT_STATUS     [2:0]    CODE      RO      0      End status, see below
+RESULT_STATUS     8        OVF       RO      0      Detections were dropped at the cap
+RESULT_STATUS     31       VALID     RO      0      The result queue is not empty
+RESULT_RECORDS    [12:0]   RECORDS   RO      0      Records written, 0 to 4,096
+RESULT_SAT        [19:0]   SAT       RO      0      Map words that saturated
+================  =======  ========  ======  =====  ======================================
+
+====  =========  ===================================================================
+Code  Status     Meaning
+====  =========  ===================================================================
+0     NONE       Only seen when the queue is empty
+1     DONE       The frame completed
+2     CONFIG     The job failed its config checks and issued no AXI transaction
+3     BUS        An AXI error response ended the job
+4     TIMEOUT    The watchdog ended the job
+5     ABORTED    Software aborted the job
+====  =========  ===================================================================
+
+For a CONFIG result RECORDS, OVF and SAT are 0. For BUS, TIMEOUT and ABORTED
+they show the counts reached when the job ended, so RECORDS is at most the
+count the job would have reached as DONE and SAT at most its full count. These
+counts depend on timing and are for information only. A job that does not end
+DONE may have written parts of its maps, records and snapshots, and software
+must treat them as invalid.
+
+Threshold table
+---------------
+
+The table holds 4,096 entries of 24 bits. ``TABLE_ADDR`` bits [11:0] (RW, reset
+0) select an entry. ``TABLE_DATA`` bits [23:0] write or read the selected entry,
+and each completed ``TABLE_DATA`` access, read or write, then increments
+``TABLE_ADDR`` modulo 4,096. An access that answers PSLVERR does not increment
+it. The table is not reset. Its use is given in `Threshold table use`_.
+
+CFG_ERR
+-------
+
+Bits [11:0] (RO, reset 0) hold the config check failures of the most recent job.
+They are cleared when a job starts and set when a job ends with status CONFIG.
+The bits are listed in `Config checks`_.
+
+ID
+--
+
+Reads ``0x414E4D01`` (the characters ``ANM`` and version 1).
+
+
+Job parameters
+==============
+
+Staging registers
+-----------------
+
+The staging registers are RW with reset value 0. PUSH copies all of them, and
+they keep their values afterwards.
+
+===========  =======  ========  ===================================================
+Register     Bits     Field     Meaning and legal range
+===========  =======  ========  ===================================================
+JOB_CTRL     [2:0]    LOOKS     Look count L, 1 to 4
+JOB_CTRL     [6:4]    EST       Estimator: 0 CA, 1 GO, 2 SO, 3 WCA, 4 CC, 5 OS,
+                                6 CMLD
+JOB_CTRL     [10:8]   FUSE_K    k of the k-of-L rule, 1 to L, ignored when pooled
+JOB_CTRL     11       POOLED    1 selects pooled fusion
+JOB_CTRL     12       FILTER    1 enables the local-maximum filter
+JOB_SIZE     [9:0]    RANGE     Range size R, 1 to MAX_RANGE
+JOB_SIZE     [24:16]  DOPPLER   Doppler size D, 1 to MAX_DOPPLER
+JOB_WINDOW   [5:0]    TR        Range training cells a side Tr, 1 to 32
+JOB_WINDOW   [10:8]   GR        Range guard cells a side Gr, 0 to 4
+JOB_WINDOW   [19:16]  TD        Doppler training cells a side Td, 0 to 8
+JOB_WINDOW   [25:24]  GD        Doppler guard cells a side Gd, 0 to 3
+JOB_INTEG    [4:0]    SHIFT     Integration shift, 0 to 31
+JOB_CENSOR   [31:0]   CENSOR    CC censor threshold C (map word units)
+JOB_OSRANK   [6:0]    K         OS and CMLD rank K, 1 to 2*Tr
+JOB_WEIGHTS  [15:0]   A         WCA weight a, UQ2.14
+JOB_WEIGHTS  [31:16]  B         WCA weight b, UQ2.14
+JOB_CAP      [12:0]   CAP       Detection cap, 1 to 4,096
+JOB_TROWS    [4:0]    ROW       Threshold row for the per-look tests, 0 to 31
+JOB_TROWS    [10:8]   PREGION   Pooled threshold region, 0 to 7
+JOB_TAG      [15:0]   TAG       Returned in RESULT_TAG
+===========  =======  ========  ===================================================
+
+The 40-bit record base, snapshot base and the per-look cube and map bases are
+written as LO and HI halves. ``CHMASK`` word w bit b is the mask bit of channel
+32w+b (channel 0 is ``CHMASK0`` bit 0, channel 191 is ``CHMASK5`` bit 31). A set
+bit includes the channel in the sum. The reset value includes no channel, so
+software writes ``0xFFFFFFFF`` to all six words to use every channel. Looks l >= L are not used and their registers are not checked.
+
+Config checks
+-------------
+
+A job is checked when it starts. If any check fails, the job ends at once with
+status CONFIG, issues no AXI transaction and writes its failures to ``CFG_ERR``.
+Each check is made on the raw field values, independently of the others, and
+all failing checks are reported together.
+
+===  ========  ===================================================================
+Bit  Name      Fails when
+===  ========  ===================================================================
+0    LOOKS     L = 0 or L > 4
+1    RANGE     R = 0 or R > MAX_RANGE
+2    DOPPLER   D = 0 or D > MAX_DOPPLER
+3    WINDOW    Tr = 0, Tr > 32, Gr > 4, Td > 8 or Gd > 3
+4    RSPAN     R < 2*(Tr+Gr)+1
+5    DSPAN     2*(Td+Gd)+1 > D
+6    EST       EST = 7
+7    FUSE      POOLED = 0 and (FUSE_K = 0 or FUSE_K > L)
+8    OSK       EST is OS or CMLD and (K = 0 or K > 2*Tr)
+9    CAP       CAP = 0 or CAP > 4,096
+10   ALIGN     For some look l < L, the cube base, DSTRIDE, RSTRIDE or map base is
+               not a multiple of 32, or the record base or snapshot base is not
+11   STRIDE    For some look l < L, RSTRIDE < 768
+===  ========  ===================================================================
+
+RSPAN means that at most one side of the range window is ever cut off by a range
+edge. DSPAN means that the Doppler window never wraps onto itself. The block does
+not check that memory regions are disjoint. Overlapping cube, map, record and
+snapshot regions give undefined results.
+
+
+Memory formats
+==============
+
+All addresses are byte addresses modulo 2^40 and all data is little-endian.
+
+Cube
+----
+
+Cell (d, r) of look l starts at ``cube_base[l] + d*DSTRIDE[l] + r*RSTRIDE[l]``.
+It holds 192 channels of 4 bytes, 768 bytes or 24 beats. Channel c is at bytes
+4c to 4c+3 of the cell, with I (signed 16 bits) in bytes 4c and 4c+1 and Q
+(signed 16 bits) in bytes 4c+2 and 4c+3. Beat b of a cell holds channels 8b to
+8b+7. With RSTRIDE = 768 the cells of a Doppler row are contiguous.
+
+Power map
+---------
+
+Row d of look l starts at ``map_base[l] + 2048*d`` whatever R is, and word r
+(32 bits) of the row is at byte 4r. A row is written as ceil(R/8) beats. When R
+is not a multiple of 8, the last beat has strobes only for its R mod 8 words
+(bytes 0 to 4*(R mod 8)-1), and the bytes from 4R to 2047 of the row are never
+written. Each row d < D of each look l < L is written once per job.
+
+Record
+------
+
+Record j is one beat at ``record_base + 32*j``. Word k is bytes 4k to 4k+3.
+Unused bits are 0.
+
+====  =========  ==========  =====================================================
+Word  Bits       Field       Content
+====  =========  ==========  =====================================================
+0     [9:0]      RANGE       Range index r
+0     [24:16]    DOPPLER     Doppler index d
+1     [15:0]     SNR         SNR in dB, signed Q8.8
+1     [19:16]    MASK        Per-look decisions, bit l for look l, 0 for l >= L
+1     [22:20]    NPART       Number of participating looks
+1     24         NOISE_ZERO  The SNR noise sum was 0
+1     25         CUT_ZERO    The SNR CUT sum was 0
+1     [29:28]    FP_HI       Fused power bits [33:32]
+2     [15:0]     ROFF        Range offset, signed, LSB 2^-12 bin
+2     [31:16]    DOFF        Doppler offset, signed, LSB 2^-12 bin
+3     [31:0]     FP_LO       Fused power bits [31:0]
+4..7  [31:0]     CUT         Map word of look 0 to 3 at (d, r), 0 for l >= L
+====  =========  ==========  =====================================================
+
+Snapshot
+--------
+
+The snapshot of record j and look l is a copy of the 768 bytes of cube cell
+(d, r) of look l, written at ``snapshot_base + 768*(j*L + l)``.
+
+
+Integration
+===========
+
+For each cell (d, r) of each look l < L the block forms
+
+``S = sum over channels c with mask bit 1 of (I_c^2 + Q_c^2)``
+
+exactly (at most 39 bits) and writes the map word
+
+``word = min(round_half_even(S / 2^SHIFT), 2^32 - 1)``.
+
+Round half to even means that a quotient exactly halfway between two integers
+goes to the even one (with SHIFT = 2, S = 6 gives 2 and S = 10 gives 2). A word
+that is clamped to 2^32-1 counts one saturation in ``RESULT_SAT``, and the
+looks count separately. Map words read back from memory are not counted
+again.
+
+
+Detection
+=========
+
+Window
+------
+
+Every cell (d, r) with 0 <= d < D and 0 <= r < R is a cell under test (CUT). Its
+window is a cross with four arms of training cells, in the same look.
+
+===  ================================  =====================================
+Arm  Cells                             Count
+===  ================================  =====================================
+U    (d, r-Gr-Tr) to (d, r-Gr-1)       nU, those with range index >= 0
+V    (d, r+Gr+1) to (d, r+Gr+Tr)       nV, those with range index < R
+A    (d-Gd-Td, r) to (d-Gd-1, r)       Td
+B    (d+Gd+1, r) to (d+Gd+Td, r)       Td
+===  ================================  =====================================
+
+Range does not wrap, so cells outside 0 to R-1 are left out of U and V. Doppler
+wraps, so the row indices of A and B are taken modulo D. U, V, A and B also
+name the sums of the map words of their cells. The leading half is U and A, with
+n1 = nU+Td cells, and the lagging half is V and B, with n2 = nV+Td cells. A
+range arm is shortened when its count is below Tr.
+
+Estimators
+----------
+
+Each look's estimator gives a noise sum Z, a divisor m (so that Z/m is the noise
+level per cell), a table index n and a used flag. A look makes no decision when
+its estimator is not used.
+
+=====  =====================================================================
+Est.   Z, m, n and used
+=====  =====================================================================
+CA     Z = U+V+A+B, m = n = n1+n2. Used when m > 0.
+GO     A half is eligible when it has at least one cell. With both eligible,
+       the leading half is taken when (U+A)*n2 >= (V+B)*n1, else the lagging
+       half. With one eligible, that one is taken. Z is the sum of the half
+       taken and m its cell count. n = n1+n2. Used when a half is eligible.
+SO     A half is eligible when it has at least one cell and its range arm is
+       not shortened. With both eligible, the leading half is taken when
+       (U+A)*n2 <= (V+B)*n1, else the lagging half. Otherwise as GO.
+WCA    A half is eligible when its weight is non-zero (a for leading, b for
+       lagging) and it has at least one cell. Z = a*(U+A) + b*(V+B) with the
+       raw 16-bit weights, m = n1+n2, n = 64+n1-n2. Used when a half is
+       eligible.
+CC     A training cell of any arm survives when its word is <= CENSOR. Z is
+       the sum of the survivors, m = n = their count. Used when m > 0.
+OS     Range arms only. n = nU+nV, k' = ceil(K*n/(2*Tr)), Z is the k'-th
+       smallest of the n words (counting equal words separately), m = 1.
+       Used when n > 0.
+CMLD   Range arms only. n and k' as OS, Z is the sum of the k' smallest words,
+       m = k'. Used when n > 0.
+=====  =====================================================================
+
+On a GO or SO tie both halves have the same mean, so the choice does not change
+the decision. The table index counts the cells that the estimator looked at, so
+a cell at a range edge reads a different table entry from an interior cell. For
+WCA the index is 64+n1-n2 because with a different from b the two edges need
+different entries. The SO rule keeps an edge cell from testing against a single
+short half, for which the 24-bit table cannot hold a large enough multiplier.
+
+Decision test
+-------------
+
+Look l declares the CUT when its estimator is used and
+
+``CUT * m * 2^16 >= T * Z``
+
+where CUT is the look's map word at (d, r) and T is the 24-bit table entry at
+index ``ROW*128 + n``. For WCA the weights carry 14 fraction bits, so the test
+is ``CUT * m * 2^30 >= T * Z``. The test is inclusive, so a window of zeros
+declares any CUT, including 0.
+
+Fusion
+------
+
+========  ====================================================  =====================
+Rule      Fused decision                                        Participating looks
+========  ====================================================  =====================
+k-of-L    At least FUSE_K of the L looks declare the cell       The declaring looks
+Pooled    One test on the sums over the L looks, see below      All L looks
+========  ====================================================  =====================
+
+The pooled test sums CUT, Z, m and n over the L looks into CUT_p, Z_p, m_p and
+n_p. It declares the cell when at least one look's estimator is used and
+``CUT_p * m_p * 2^16 >= T_p * Z_p`` (``2^30`` for WCA), with T_p the entry at
+index ``PREGION*512 + n_p``. The looks share one window geometry, so n_p stays
+below 512 and still tells the window shapes apart. The per-look decisions are
+made under either rule and reported in the record's MASK.
+
+The fused power of a cell is ``P(d, r) = sum over l < L of CUT_l(d, r)``, 34
+bits.
+
+Threshold table use
+-------------------
+
+The entries are unsigned UQ8.16 multipliers, so entry value e stands for
+e/65536 (``0x0A0000`` is 10.0). The table can be seen as 32 rows of 128 entries
+or 8 pooled regions of 512 entries, each region covering four rows. A job reads
+entries ``ROW*128`` to ``ROW*128+127`` for its per-look tests and, when pooled,
+``PREGION*512`` to ``PREGION*512+511`` for the pooled test. Queued jobs with
+different estimators, windows or look counts should use different rows.
+
+When a job starts and passes its checks, the block copies its row, and its
+pooled region if pooled, into internal shadows (640 cycles at most). A job
+therefore uses the table as it stood when the job started. A
+``TABLE_DATA`` access that would complete after the start waits until the copy
+has ended, and later writes never affect the running job.
+
+Local-maximum filter
+--------------------
+
+With ``FILTER`` = 0 every cell with a true fused decision is a detection. With
+``FILTER`` = 1 a cell with a true fused decision is a detection unless one of
+its neighbours N has
+
+* P(N) > P(CUT), or
+* P(N) = P(CUT), N precedes the CUT in scan order and N's fused decision is
+  true.
+
+The neighbours of (d, r) are the positions ((d+i) mod D, r+j) for i and j in
+{-1, 0, 1} with 0 <= r+j < R, taken as a set and leaving out (d, r) itself. So
+range neighbours stop at the edges, Doppler neighbours wrap, and with D = 1 or
+D = 2 positions that coincide count once and the CUT never counts as its own
+neighbour. Scan order runs d from 0 to D-1 and, within a row, r from 0 to R-1,
+so N precedes the CUT when its row index is smaller, or its row index is the
+same and its range index smaller. Note that a wrapped neighbour in row D-1 of a
+CUT in row 0 follows the CUT, and a wrapped neighbour in row 0 of a CUT in row
+D-1 precedes it. On a plateau of equal declared cells this rule keeps exactly
+the first one in scan order, and a declared cell next to an equal cell that was
+not declared is still kept.
+
+Offsets
+-------
+
+The range offset uses p- = P(d, r-1), p0 = P(d, r) and p+ = P(d, r+1). It is
+computed only when 0 < r < R-1, p0 >= p-, p0 >= p+ and the curvature
+``c = p- - 2*p0 + p+`` is negative. Then ``delta = (p- - p+) / (2*c)`` bins, which
+lies in [-0.5, 0.5], and ROFF is delta*4096. Otherwise ROFF is 0. The
+Doppler offset follows the same rule on P((d-1) mod D, r), P(d, r) and
+P((d+1) mod D, r). These rows wrap, so there is no edge condition, and with
+D <= 2 the offset is always 0. An offset may differ from
+the double-precision value of delta*4096 by at most 8 LSB (2^-9 bin). In builds
+without the interpolator both offsets are 0.
+
+SNR
+---
+
+Over the participating looks, let Lp be their number, Ps the sum of their CUT
+words, Ns the sum of their n1+n2 and Zs the sum of their U+V+A+B. The CA sums are
+used whatever the estimator, so the SNR does not depend on the estimator or the
+look count. The SNR is
+
+``SNR = 10*log10((Ps/Lp) / (Zs/Ns))`` dB
+
+and the field is ``round(256*SNR)`` saturated to -32768 to 32767. It may differ
+from the double-precision value by at most 2 LSB. When Ps = 0 the field is
+``0x8000`` and CUT_ZERO is set. Otherwise, when Zs = 0 the field is ``0x7FFF`` and
+NOISE_ZERO is set. When both are 0 both flags are set and the field is
+``0x8000``. NPART is Lp.
+
+Cap and record count
+--------------------
+
+Detections are numbered j = 0, 1, 2 and so on in scan order. Detection j < CAP
+is written as record j with its L snapshots. A detection with j >= CAP is
+dropped with no AXI traffic, and the job's OVF flag is set. A detection counts
+towards ``RESULT_RECORDS`` only when all of its snapshot writes and its
+record write has its write response, and the count rises in scan order. A DONE
+job reports ``RESULT_RECORDS = min(detections, CAP)`` and OVF set exactly when
+there were more than CAP detections. Record slots and snapshot slots j >=
+``RESULT_RECORDS`` are never written by a DONE job.
+
+
+AXI traffic of a frame
+======================
+
+Fill order
+----------
+
+The frame is processed row by row in Doppler. Let W = max(Td+Gd, 1). The block
+works through fill indices i = 0 to D+2W-1, where fill index i stands for
+Doppler row d = (D-W+i) mod D.
+
+1. For i < D, each look l = 0 to L-1 in turn: read the cube cells of row d,
+   integrate them and write map row d of look l.
+2. For i >= D, each look l in turn: read back map row d of look l (ceil(R/8)
+   beats at ``map_base[l] + 2048*d``). The read-back of fill index i is issued
+   only after all map write bursts of fill index i-D, for all looks, has its
+   write response.
+
+Fill indices D to D+2W-1 read back rows D-W to D-1 and 0 to W-1, which were
+integrated first, so the CFAR at the wrap sees the map words in memory.
+Every row is integrated once. CUT row c is processed once fill index c+2W is
+complete, so detections come out in scan order.
+
+Bursts
+------
+
+Cube reads are address runs. With RSTRIDE = 768 a look row is one run of 24*R
+beats at ``cube_base + d*DSTRIDE``. Otherwise each cell is a run of 24 beats,
+cells r = 0 to R-1 in order. A read-back is a run of ceil(R/8) beats, and a
+snapshot read is a run of 24 beats at the cube cell.
+
+Read runs are cut at every 4 KB boundary into pieces. A piece of 24 beats or
+less is one burst. A longer piece is cut into bursts of 16 beats from its start,
+with a shorter last burst. Write runs (a map row of ceil(R/8) beats, a snapshot
+of 24 beats, a record of one beat) are cut at every 4 KB boundary and then into
+bursts of 16 beats, with a shorter last burst. No burst crosses a 4 KB boundary.
+
+Order guarantees
+----------------
+
+* ARID 0 carries the cube runs of the whole frame in fill order, then the
+  read-back runs in fill order. Its bursts are issued in that order.
+* ARID 1 carries the snapshot reads, in record order and looks 0 to L-1 within a
+  record.
+* At most 16 read bursts are outstanding, over both IDs together.
+* Every write uses AWID 0. Map writes are issued in fill order, looks in turn.
+  The gather writes of record j (snapshot of look 0 to L-1, then the record)
+  are issued after those of record j-1.
+* A read-back of map row data is issued only after the map write of that row
+  has its response (see `Fill order`_).
+
+The order is free between ARID 0 and ARID 1 bursts, between map writes and
+gather writes, and between a write burst's AW and its W beats (the block may
+present W beats before, with or after their AW). Read data of the two IDs may
+arrive interleaved. The block can stall any channel at any time, and the peer
+may too.
+
+Written bytes
+-------------
+
+A job writes only the bytes named here: its map rows (bytes 0 to 4R-1 of rows
+d < D of looks l < L), its record slots j < CAP and its snapshot slots j < CAP.
+After a DONE job each map word holds its value from `Integration`_, and
+exactly records and snapshots 0 to ``RESULT_RECORDS``-1 have been written.
+
+
+Errors, abort and watchdog
+==========================
+
+Job end
+-------
+
+A job ends when its frame is complete, when its config check fails, or when it
+has unwound after a bus error, an abort or a watchdog expiry. A job is reported
+ended only after all AXI transactions it issued have completed. Each read burst
+has its last beat and each write burst has sent its last beat and received its
+response. No write of a job lands after its result appears. When a job ends, its
+result entry is added, ``IRQ_STATUS`` is updated and, for status CONFIG, BUS or
+TIMEOUT, the queue halt is set.
+
+Unwinding
+---------
+
+An error response, a ``CTRL.ABORT`` or a watchdog expiry starts unwinding of the
+running job, and ``STATUS.UNWINDING`` rises. From then on the block issues no
+new read burst. It takes and drops all outstanding read beats, completes the
+write bursts whose data it already holds, and takes all write responses. It
+issues no other write. When nothing is outstanding the job ends. The first cause
+decides the status (BUS, ABORTED or TIMEOUT). Later causes change neither the
+status nor the error capture, except that an ABORT always empties the job queue
+and a later error is still captured if it is the first of the job. The watchdog
+stops counting once unwinding has begun.
+
+A peer that never answers keeps a job from ending, and only a reset of the block
+together with the peer recovers it. Given a peer that answers each transaction
+within a bounded latency, a job ends within its watchdog budget plus the
+time to drain what is outstanding.
+
+Queue halt and abort
+--------------------
+
+While ``STATUS.HALTED`` is set no job starts, though PUSH is still accepted.
+``CTRL.RESUME`` clears the halt. ``CTRL.ABORT`` empties the job queue in the
+cycle of the write and unwinds the running job, which ends with ABORTED. Queued
+jobs that are removed leave no result entry. An abort does not change the halt.
+
+A job starts only when the result queue holds at most three entries, so its
+entry is reserved and a job never waits to end. With four results waiting,
+queued jobs wait until software pops one.
+
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - TABLE_DATA access during the start-up copy
+     - Held with PREADY low until the copy ends, then completed. Other registers answer normally.
+   * - PUSH to a full job queue
+     - PSLVERR, queue unchanged
+   * - PUSH to a full queue in the cycle its head job starts
+     - PSLVERR, because the queue is judged as it stood before that cycle
+   * - POP of an empty result queue, also in the cycle a result arrives
+     - PSLVERR, nothing removed
+   * - A job finishing into a full result queue
+     - Cannot happen, because a job starts only with its entry reserved
+   * - ABORT at job start (checks or table copy)
+     - The job ends ABORTED and no AXI transaction is issued after the abort
+   * - ABORT with no running job
+     - The job queue is emptied. No result, no interrupt.
+   * - ABORT and PUSH in one write
+     - The queue is emptied and then holds the new job, which starts after the running job has ended ABORTED
+   * - ABORT while unwinding for BUS or TIMEOUT
+     - The queue is emptied. The status stays BUS or TIMEOUT and the halt is set when the job ends.
+   * - A second AXI error while unwinding
+     - Not captured, status stays BUS
+   * - An AXI error while aborting
+     - Status stays ABORTED. The error is captured if it is the first of the job. ERROR is not raised.
+   * - Read and write error in the same cycle
+     - The read error is captured
+   * - Watchdog expiry
+     - TIMEOUT is raised at once, the job unwinds and ends with TIMEOUT, and the queue halts
+   * - Watchdog expiry while unwinding
+     - Cannot happen, the watchdog stops when unwinding begins
+   * - Watchdog expiry in the cycle the frame completes
+     - Order free: DONE, or TIMEOUT with its cause raised
+   * - An error response to the last record write
+     - The job ends BUS
+   * - RESUME before the halting job has ended
+     - No effect, the halt is set when the job ends. Software resumes after reading the result.
+   * - IRQ_STATUS W1C write in the cycle the same cause is set
+     - The bit stays set
+   * - Staging, WATCHDOG or TABLE_DATA write while jobs are queued or running
+     - No effect on jobs already started. A queued job holds its own copy of the staging registers and uses the table as it stands when it starts.
+   * - Register read in the cycle an event updates it
+     - Shows the state before the event
+   * - Detection with j >= CAP
+     - Dropped, OVF set, no AXI traffic for it
+   * - Reset in mid-traffic
+     - Jobs, queues, halt and outstanding transactions are forgotten. The AXI peer must be reset too. The APB access in progress is abandoned.
+   * - APB access in the first cycle after reset
+     - Answered normally
+
+
+Worked examples
+===============
+
+A window at a range edge
+------------------------
+
+Take R = 64, D = 16, Tr = 8, Gr = 2, Td = 2, Gd = 1 and the CUT at (d, r) =
+(5, 3). The leading range arm would be cells -7 to 0, so only cell 0 remains and
+nU = 1. The lagging arm is cells 6 to 13, nV = 8. Arm A is rows 2 and 3 of
+column 3 and arm B rows 7 and 8. So n1 = 1+2 = 3 and n2 = 8+2 = 10.
+
+=====  ======================================  =====  ============================
+Est.   Z                                       m      Table index
+=====  ======================================  =====  ============================
+CA     U+V+A+B                                 13     13
+GO     U+A if (U+A)*10 >= (V+B)*3, else V+B    3/10   13
+SO     V+B (the leading arm is shortened)      10     13
+WCA    a*(U+A) + b*(V+B)                       13     64+3-10 = 57
+OS     7th smallest of the 9 range cells       1      9
+CMLD   sum of the 7 smallest                   7      9
+=====  ======================================  =====  ============================
+
+For OS and CMLD with K = 12, k' = ceil(12*9/16) = ceil(6.75) = 7. With ROW = 2
+the CA test reads entry 2*128+13 = 269. With the same settings an interior cell
+reads entry 256+20 = 276.
+
+A Doppler window that wraps
+---------------------------
+
+Keep the settings above and take the CUT at (0, 20). Arm A is rows -3 and -2,
+that is rows 13 and 14, and arm B is rows 2 and 3. The guard rows are 15 and 1.
+Both range arms are full, so n1 = n2 = 10 and CA reads index 20.
+
+W = 3, so fill indices 0 to 15 integrate rows 13, 14, 15, 0, 1 to 12, and fill
+indices 16 to 21 read back rows 13, 14, 15, 0, 1 and 2. CUT row 0 is processed
+once fill index 6 is complete, using fill indices 0 to 6 (rows 13 to 3). CUT row
+15 uses fill index 15 (row 12, integrated) and fill indices 16 to 21 (rows 13,
+14, 15, 0, 1 and 2, all read back).
+
+With the filter on, the neighbours of (0, 20) are (15, 19..21), (0, 19), (0, 21)
+and (1, 19..21). Only (0, 19) precedes the CUT in scan order, so only that cell
+suppresses the CUT on equal power, and only when it is itself declared. Any
+neighbour with greater power suppresses it.
+
+A saturated plateau
+-------------------
+
+One look, CA, Tr = 8, Gr = 1, Td = 0, T = 12.45 (entry ``0x0C7333``), filter on,
+and cells 100 to 103 of a row saturated at 2^32-1 over a low noise floor. Cells 100 and 103 each see two
+saturated cells in their training arms and are not declared. Cells 101 and 102
+see one and are declared. Cell 101 has equal neighbours 100 (precedes, not
+declared) and 102 (follows), so it is reported. Cell 102 has the equal, declared
+and preceding neighbour 101, so it is not. The frame gives one record, at 101.
