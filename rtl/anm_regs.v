@@ -1,0 +1,654 @@
+// Register file, job and result queues, threshold table
+//
+// Software stages a job in the JOB_* registers and pushes it onto a four-deep
+// queue. When the sequencer starts a job we move the head into the active
+// shadow (job_cfg) that every unit reads, and when the job ends its result
+// joins a four-deep result queue that software pops. The threshold table is a
+// one-port RAM behind TABLE_ADDR and TABLE_DATA, lent to the sequencer while
+// it copies a job's rows.
+
+`include "anm_defs.vh"
+
+module anm_regs (
+    input wire clk,
+    input wire rst_n,
+
+    // APB4 slave
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`ANM_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`ANM_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                3:0] s_apb_pstrb,
+    input  wire [                2:0] s_apb_pprot,
+    output wire [`ANM_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
+
+    output wire irq,
+
+    // Job control
+    output wire [   `ANM_JOB_W-1:0] job_cfg,
+    output wire                     job_pending,
+    output wire [             31:0] watchdog_budget,
+    output wire                     abort_req,
+    input  wire                     job_start,
+    input  wire                     job_end,
+    input  wire [   `ANM_RES_W-1:0] end_status,
+    input  wire [`ANM_CFGERR_W-1:0] cfg_err,
+    input  wire                     timeout,
+    input  wire                     ctl_busy,
+    input  wire                     ctl_unwinding,
+
+    // Table port lent to the sequencer
+    input  wire                     table_busy,
+    input  wire                     tbl_rd_en,
+    input  wire [ `ANM_TADDR_W-1:0] tbl_rd_addr,
+    output wire [`ANM_TENTRY_W-1:0] tbl_rd_data,
+
+    // Job results
+    input wire [`ANM_RECCNT_W-1:0] record_count,
+    input wire                     overflow,
+    input wire [`ANM_SATCNT_W-1:0] sat_count,
+
+    // AXI status
+    input wire                   rd_err_valid,
+    input wire [            1:0] rd_err_resp,
+    input wire [`ANM_ADDR_W-1:0] rd_err_addr,
+    input wire                   rd_err_source,
+    input wire                   wr_err_valid,
+    input wire [            1:0] wr_err_resp,
+    input wire [`ANM_ADDR_W-1:0] wr_err_addr,
+    input wire                   wr_err_source,
+    input wire [`ANM_OUTS_W-1:0] rd_outstanding,
+    input wire [`ANM_OUTS_W-1:0] wr_outstanding
+);
+
+  localparam DATA_W = `ANM_APB_DATA_W;
+  localparam ADDR_HI_W = `ANM_ADDR_W - 32;
+  localparam QUEUE_DEPTH = `ANM_QUEUE_DEPTH;
+  localparam QPTR_W = 2;
+  localparam QCOUNT_W = 3;
+  localparam [QCOUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH;
+  localparam [QCOUNT_W-1:0] QUEUE_EMPTY = 0;
+  localparam CHMASK_W = `ANM_CHANNELS;
+  localparam CHMASK_PAD_W = 256;
+
+  // Result entry fields
+  localparam TAG_W = 16;
+  localparam RES_TAG_LSB = 0;
+  localparam RES_CODE_LSB = RES_TAG_LSB + TAG_W;
+  localparam RES_RECORDS_LSB = RES_CODE_LSB + `ANM_RES_W;
+  localparam RES_OVF_BIT = RES_RECORDS_LSB + `ANM_RECCNT_W;
+  localparam RES_SAT_LSB = RES_OVF_BIT + 1;
+  localparam RESULT_W = RES_SAT_LSB + `ANM_SATCNT_W;
+
+  // Per-look register offsets inside a look block
+  localparam [15:0] CUBE_LO_OFFSET = `ANM_REG_LOOK_CUBE_LO;
+  localparam [15:0] CUBE_HI_OFFSET = `ANM_REG_LOOK_CUBE_HI;
+  localparam [15:0] DSTRIDE_OFFSET = `ANM_REG_LOOK_DSTRIDE;
+  localparam [15:0] RSTRIDE_OFFSET = `ANM_REG_LOOK_RSTRIDE;
+  localparam [15:0] MAP_LO_OFFSET = `ANM_REG_LOOK_MAP_LO;
+  localparam [15:0] MAP_HI_OFFSET = `ANM_REG_LOOK_MAP_HI;
+  localparam [2:0] LOOK_CUBE_LO = CUBE_LO_OFFSET[4:2];
+  localparam [2:0] LOOK_CUBE_HI = CUBE_HI_OFFSET[4:2];
+  localparam [2:0] LOOK_DSTRIDE = DSTRIDE_OFFSET[4:2];
+  localparam [2:0] LOOK_RSTRIDE = RSTRIDE_OFFSET[4:2];
+  localparam [2:0] LOOK_MAP_LO = MAP_LO_OFFSET[4:2];
+  localparam [2:0] LOOK_MAP_HI = MAP_HI_OFFSET[4:2];
+  localparam [2:0] BLOCK_WORDS = 6;
+  localparam [15:0] CHMASK_ADDR = `ANM_REG_CHMASK0;
+  localparam [15:0] LOOK_ADDR = `ANM_REG_LOOK0;
+
+  // Registers
+  reg [`ANM_JOB_W-1:0] staging_reg;
+  reg [`ANM_JOB_W-1:0] staging_next;
+  reg [`ANM_JOB_W-1:0] job_cfg_reg;
+  reg [`ANM_JOB_W-1:0] jobq_mem[0:QUEUE_DEPTH-1];
+  reg [QPTR_W-1:0] jobq_wr_ptr_reg;
+  reg [QPTR_W-1:0] jobq_rd_ptr_reg;
+  reg [QCOUNT_W-1:0] jobq_count_reg;
+  reg [RESULT_W-1:0] resq_mem[0:QUEUE_DEPTH-1];
+  reg [QPTR_W-1:0] resq_wr_ptr_reg;
+  reg [QPTR_W-1:0] resq_rd_ptr_reg;
+  reg [QCOUNT_W-1:0] resq_count_reg;
+  reg halted_reg;
+  reg abort_req_reg;
+  reg [`ANM_IRQ_W-1:0] irq_en_reg;
+  reg [`ANM_IRQ_W-1:0] irq_status_reg;
+  reg irq_reg;
+  reg [31:0] watchdog_reg;
+  reg err_valid_reg;
+  reg [1:0] err_resp_reg;
+  reg [`ANM_ADDR_W-1:0] err_addr_reg;
+  reg [1:0] err_source_reg;
+  reg [`ANM_CFGERR_W-1:0] cfg_err_reg;
+  reg [`ANM_TADDR_W-1:0] table_addr_reg;
+  reg table_rd_pending_reg;
+
+  // Address decode
+  wire [`ANM_APB_ADDR_W-1:0] addr = s_apb_paddr;
+  wire word_aligned = (addr[1:0] == 2'b00);
+  wire sel_id = (addr == `ANM_REG_ID);
+  wire sel_ctrl = (addr == `ANM_REG_CTRL);
+  wire sel_status = (addr == `ANM_REG_STATUS);
+  wire sel_irq_en = (addr == `ANM_REG_IRQ_EN);
+  wire sel_irq_status = (addr == `ANM_REG_IRQ_STATUS);
+  wire sel_watchdog = (addr == `ANM_REG_WATCHDOG);
+  wire sel_err_info = (addr == `ANM_REG_ERR_INFO);
+  wire sel_err_addr_lo = (addr == `ANM_REG_ERR_ADDR_LO);
+  wire sel_err_addr_hi = (addr == `ANM_REG_ERR_ADDR_HI);
+  wire sel_outstanding = (addr == `ANM_REG_OUTSTANDING);
+  wire sel_result_tag = (addr == `ANM_REG_RESULT_TAG);
+  wire sel_result_status = (addr == `ANM_REG_RESULT_STATUS);
+  wire sel_result_records = (addr == `ANM_REG_RESULT_RECORDS);
+  wire sel_result_sat = (addr == `ANM_REG_RESULT_SAT);
+  wire sel_table_addr = (addr == `ANM_REG_TABLE_ADDR);
+  wire sel_table_data = (addr == `ANM_REG_TABLE_DATA);
+  wire sel_cfg_err = (addr == `ANM_REG_CFG_ERR);
+  wire sel_job_ctrl = (addr == `ANM_REG_JOB_CTRL);
+  wire sel_job_size = (addr == `ANM_REG_JOB_SIZE);
+  wire sel_job_window = (addr == `ANM_REG_JOB_WINDOW);
+  wire sel_job_integ = (addr == `ANM_REG_JOB_INTEG);
+  wire sel_job_censor = (addr == `ANM_REG_JOB_CENSOR);
+  wire sel_job_osrank = (addr == `ANM_REG_JOB_OSRANK);
+  wire sel_job_weights = (addr == `ANM_REG_JOB_WEIGHTS);
+  wire sel_job_cap = (addr == `ANM_REG_JOB_CAP);
+  wire sel_job_trows = (addr == `ANM_REG_JOB_TROWS);
+  wire sel_job_tag = (addr == `ANM_REG_JOB_TAG);
+  wire sel_rec_base_lo = (addr == `ANM_REG_REC_BASE_LO);
+  wire sel_rec_base_hi = (addr == `ANM_REG_REC_BASE_HI);
+  wire sel_snap_base_lo = (addr == `ANM_REG_SNAP_BASE_LO);
+  wire sel_snap_base_hi = (addr == `ANM_REG_SNAP_BASE_HI);
+  wire [2:0] block_word = addr[4:2];
+  wire sel_chmask = (addr[15:5] == CHMASK_ADDR[15:5]) && (block_word < BLOCK_WORDS) && word_aligned;
+  wire sel_look = (addr[15:7] == LOOK_ADDR[15:7]) && (block_word < BLOCK_WORDS) && word_aligned;
+  wire [`ANM_LOOK_W-1:0] look_index = addr[6:5];
+
+  wire sel_read_only = sel_id || sel_status || sel_err_info || sel_err_addr_lo ||
+      sel_err_addr_hi || sel_outstanding || sel_result_tag || sel_result_status ||
+      sel_result_records || sel_result_sat || sel_cfg_err;
+  wire sel_staging = sel_job_ctrl || sel_job_size || sel_job_window || sel_job_integ ||
+      sel_job_censor || sel_job_osrank || sel_job_weights || sel_job_cap || sel_job_trows ||
+      sel_job_tag || sel_rec_base_lo || sel_rec_base_hi || sel_snap_base_lo ||
+      sel_snap_base_hi || sel_chmask || sel_look;
+  wire sel_writable = sel_ctrl || sel_irq_en || sel_irq_status || sel_watchdog ||
+      sel_table_addr || sel_table_data || sel_staging;
+  wire mapped = sel_read_only || sel_writable;
+
+  // Transfer and its response
+  wire apb_access = s_apb_psel && s_apb_penable;
+  wire full_strobe = (s_apb_pstrb == 4'hF);
+  wire jobq_full = (jobq_count_reg == QUEUE_FULL);
+  wire jobq_empty = (jobq_count_reg == QUEUE_EMPTY);
+  wire resq_full = (resq_count_reg == QUEUE_FULL);
+  wire resq_empty = (resq_count_reg == QUEUE_EMPTY);
+
+  // A TABLE_DATA access waits while the sequencer holds the RAM, and a read
+  // waits one cycle more for the RAM data.
+  wire table_access = apb_access && sel_table_data;
+  wire table_wait = table_access && !table_rd_pending_reg && (table_busy || !s_apb_pwrite);
+  wire apb_ready = rst_n && !table_wait;
+  wire apb_done = apb_access && apb_ready;
+
+  wire ctrl_write = s_apb_pwrite && sel_ctrl && full_strobe;
+  wire ctrl_abort = ctrl_write && s_apb_pwdata[`ANM_CTRL_ABORT];
+  wire ctrl_push = ctrl_write && s_apb_pwdata[`ANM_CTRL_PUSH];
+  wire ctrl_pop = ctrl_write && s_apb_pwdata[`ANM_CTRL_POP];
+  wire push_refused = ctrl_push && jobq_full && !ctrl_abort;
+  wire pop_refused = ctrl_pop && resq_empty;
+
+  wire apb_error = !mapped || (s_apb_pwrite && sel_read_only) ||
+      (s_apb_pwrite && sel_writable && !full_strobe) || push_refused || pop_refused;
+
+  wire reg_write = apb_done && s_apb_pwrite && sel_writable && full_strobe;
+
+  // Actions, in the order abort, resume, pop, push
+  wire do_abort = reg_write && sel_ctrl && s_apb_pwdata[`ANM_CTRL_ABORT];
+  wire do_resume = reg_write && sel_ctrl && s_apb_pwdata[`ANM_CTRL_RESUME];
+  wire do_pop = reg_write && sel_ctrl && s_apb_pwdata[`ANM_CTRL_POP] && !resq_empty;
+  wire do_push = reg_write && sel_ctrl && s_apb_pwdata[`ANM_CTRL_PUSH] && (!jobq_full || do_abort);
+  wire job_taken = job_start && !jobq_empty;
+
+  // Table RAM port
+  wire apb_table_read = table_access && !s_apb_pwrite && !table_busy && !table_rd_pending_reg &&
+      rst_n;
+  wire apb_table_write = reg_write && sel_table_data;
+  wire table_step = apb_table_write || (apb_done && table_rd_pending_reg);
+  wire [`ANM_TENTRY_W-1:0] table_rdata;
+
+  anm_ram_sp #(
+      .WIDTH (`ANM_TENTRY_W),
+      .DEPTH (1 << `ANM_TADDR_W),
+      .ADDR_W(`ANM_TADDR_W)
+  ) u_table (
+      .clk  (clk),
+      .en   (table_busy ? tbl_rd_en : (apb_table_read || apb_table_write)),
+      .we   (!table_busy && apb_table_write),
+      .addr (table_busy ? tbl_rd_addr : table_addr_reg),
+      .wdata(s_apb_pwdata[`ANM_TENTRY_W-1:0]),
+      .rdata(table_rdata)
+  );
+
+  assign tbl_rd_data = table_rdata;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_rd_pending_reg <= 1'b0;
+      table_addr_reg <= {`ANM_TADDR_W{1'b0}};
+    end else begin
+      table_rd_pending_reg <= apb_table_read;
+      if (reg_write && sel_table_addr) begin
+        table_addr_reg <= s_apb_pwdata[`ANM_TADDR_W-1:0];
+      end else if (table_step) begin
+        table_addr_reg <= table_addr_reg + 1'b1;
+      end
+    end
+  end
+
+  // Staging fields
+  wire [CHMASK_W-1:0] chmask = staging_reg[`ANM_JOB_CHMASK];
+  wire [`ANM_ADDR_W-1:0] rec_base = staging_reg[`ANM_JOB_REC_BASE];
+  wire [`ANM_ADDR_W-1:0] snap_base = staging_reg[`ANM_JOB_SNAP_BASE];
+  // Padding past the 192 channels keeps every word index in range and is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CHMASK_PAD_W-1:0] chmask_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CHMASK_PAD_W-1:0] chmask_padded = {{(CHMASK_PAD_W - CHMASK_W) {1'b0}}, chmask};
+  reg [`ANM_ADDR_W-1:0] look_cube;
+  reg [`ANM_ADDR_W-1:0] look_map;
+  reg [`ANM_STRIDE_W-1:0] look_dstride;
+  reg [`ANM_STRIDE_W-1:0] look_rstride;
+
+  always @(*) begin
+    look_cube = staging_reg[`ANM_JOB_CUBE_BASE_LSB(look_index)+:`ANM_ADDR_W];
+    look_dstride = staging_reg[`ANM_JOB_DSTRIDE_LSB(look_index)+:`ANM_STRIDE_W];
+    look_rstride = staging_reg[`ANM_JOB_RSTRIDE_LSB(look_index)+:`ANM_STRIDE_W];
+    look_map = staging_reg[`ANM_JOB_MAP_BASE_LSB(look_index)+:`ANM_ADDR_W];
+  end
+
+  always @(*) begin
+    chmask_next = chmask_padded;
+    chmask_next[32*block_word+:32] = s_apb_pwdata;
+  end
+
+  always @(*) begin
+    staging_next = staging_reg;
+    if (reg_write) begin
+      if (sel_job_ctrl) begin
+        staging_next[`ANM_JOB_LOOKS] = s_apb_pwdata[`ANM_JC_LOOKS];
+        staging_next[`ANM_JOB_EST] = s_apb_pwdata[`ANM_JC_EST];
+        staging_next[`ANM_JOB_FUSE_K] = s_apb_pwdata[`ANM_JC_FUSE_K];
+        staging_next[`ANM_JOB_POOLED] = s_apb_pwdata[`ANM_JC_POOLED];
+        staging_next[`ANM_JOB_FILTER] = s_apb_pwdata[`ANM_JC_FILTER];
+      end
+      if (sel_job_size) begin
+        staging_next[`ANM_JOB_RANGE]   = s_apb_pwdata[`ANM_JS_RANGE];
+        staging_next[`ANM_JOB_DOPPLER] = s_apb_pwdata[`ANM_JS_DOPPLER];
+      end
+      if (sel_job_window) begin
+        staging_next[`ANM_JOB_TR] = s_apb_pwdata[`ANM_JW_TR];
+        staging_next[`ANM_JOB_GR] = s_apb_pwdata[`ANM_JW_GR];
+        staging_next[`ANM_JOB_TD] = s_apb_pwdata[`ANM_JW_TD];
+        staging_next[`ANM_JOB_GD] = s_apb_pwdata[`ANM_JW_GD];
+      end
+      if (sel_job_integ) begin
+        staging_next[`ANM_JOB_SHIFT] = s_apb_pwdata[`ANM_JI_SHIFT];
+      end
+      if (sel_job_censor) begin
+        staging_next[`ANM_JOB_CENSOR] = s_apb_pwdata;
+      end
+      if (sel_job_osrank) begin
+        staging_next[`ANM_JOB_OSK] = s_apb_pwdata[`ANM_JO_K];
+      end
+      if (sel_job_weights) begin
+        staging_next[`ANM_JOB_WA] = s_apb_pwdata[`ANM_JWT_A];
+        staging_next[`ANM_JOB_WB] = s_apb_pwdata[`ANM_JWT_B];
+      end
+      if (sel_job_cap) begin
+        staging_next[`ANM_JOB_CAP] = s_apb_pwdata[`ANM_JCAP_CAP];
+      end
+      if (sel_job_trows) begin
+        staging_next[`ANM_JOB_TROW] = s_apb_pwdata[`ANM_JT_ROW];
+        staging_next[`ANM_JOB_PREGION] = s_apb_pwdata[`ANM_JT_PREGION];
+      end
+      if (sel_job_tag) begin
+        staging_next[`ANM_JOB_TAG] = s_apb_pwdata[`ANM_JTAG_TAG];
+      end
+      if (sel_rec_base_lo) begin
+        staging_next[`ANM_JOB_REC_BASE] = {rec_base[`ANM_ADDR_W-1:32], s_apb_pwdata};
+      end
+      if (sel_rec_base_hi) begin
+        staging_next[`ANM_JOB_REC_BASE] = {s_apb_pwdata[ADDR_HI_W-1:0], rec_base[31:0]};
+      end
+      if (sel_snap_base_lo) begin
+        staging_next[`ANM_JOB_SNAP_BASE] = {snap_base[`ANM_ADDR_W-1:32], s_apb_pwdata};
+      end
+      if (sel_snap_base_hi) begin
+        staging_next[`ANM_JOB_SNAP_BASE] = {s_apb_pwdata[ADDR_HI_W-1:0], snap_base[31:0]};
+      end
+      if (sel_chmask) begin
+        staging_next[`ANM_JOB_CHMASK] = chmask_next[CHMASK_W-1:0];
+      end
+      if (sel_look) begin
+        case (block_word)
+          LOOK_CUBE_LO: staging_next[`ANM_JOB_CUBE_BASE_LSB(look_index)+:32] = s_apb_pwdata;
+          LOOK_CUBE_HI:
+          staging_next[
+          `ANM_JOB_CUBE_BASE_LSB(look_index)
+          +32+:ADDR_HI_W] = s_apb_pwdata[ADDR_HI_W-1:0];
+          LOOK_DSTRIDE:
+          staging_next[`ANM_JOB_DSTRIDE_LSB(look_index)+:`ANM_STRIDE_W] = s_apb_pwdata;
+          LOOK_RSTRIDE:
+          staging_next[`ANM_JOB_RSTRIDE_LSB(look_index)+:`ANM_STRIDE_W] = s_apb_pwdata;
+          LOOK_MAP_LO: staging_next[`ANM_JOB_MAP_BASE_LSB(look_index)+:32] = s_apb_pwdata;
+          LOOK_MAP_HI:
+          staging_next[
+          `ANM_JOB_MAP_BASE_LSB(look_index)
+          +32+:ADDR_HI_W] = s_apb_pwdata[ADDR_HI_W-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      staging_reg <= {`ANM_JOB_W{1'b0}};
+    end else begin
+      staging_reg <= staging_next;
+    end
+  end
+
+  // Job queue and active shadow
+  always @(posedge clk) begin
+    if (do_push) begin
+      jobq_mem[jobq_wr_ptr_reg] <= staging_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jobq_wr_ptr_reg <= {QPTR_W{1'b0}};
+      jobq_rd_ptr_reg <= {QPTR_W{1'b0}};
+      jobq_count_reg <= QUEUE_EMPTY;
+      job_cfg_reg <= {`ANM_JOB_W{1'b0}};
+    end else begin
+      if (job_taken) begin
+        job_cfg_reg <= jobq_mem[jobq_rd_ptr_reg];
+      end
+      if (do_push) begin
+        jobq_wr_ptr_reg <= jobq_wr_ptr_reg + 1'b1;
+      end
+
+      // Abort empties the queue, including a job started in the same cycle
+      if (do_abort) begin
+        jobq_rd_ptr_reg <= jobq_wr_ptr_reg;
+        jobq_count_reg  <= {{(QCOUNT_W - 1) {1'b0}}, do_push};
+      end else begin
+        if (job_taken) begin
+          jobq_rd_ptr_reg <= jobq_rd_ptr_reg + 1'b1;
+        end
+        jobq_count_reg <= jobq_count_reg + {{(QCOUNT_W - 1) {1'b0}}, do_push} -
+            {{(QCOUNT_W - 1) {1'b0}}, job_taken};
+      end
+    end
+  end
+
+  // Result queue
+  wire [RESULT_W-1:0] result_entry = {
+    sat_count, overflow, record_count, end_status, job_cfg_reg[`ANM_JOB_TAG]
+  };
+  wire [RESULT_W-1:0] result_head = resq_empty ? {RESULT_W{1'b0}} : resq_mem[resq_rd_ptr_reg];
+  wire result_push = job_end && !resq_full;
+
+  always @(posedge clk) begin
+    if (result_push) begin
+      resq_mem[resq_wr_ptr_reg] <= result_entry;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resq_wr_ptr_reg <= {QPTR_W{1'b0}};
+      resq_rd_ptr_reg <= {QPTR_W{1'b0}};
+      resq_count_reg  <= QUEUE_EMPTY;
+    end else begin
+      if (result_push) begin
+        resq_wr_ptr_reg <= resq_wr_ptr_reg + 1'b1;
+      end
+      if (do_pop) begin
+        resq_rd_ptr_reg <= resq_rd_ptr_reg + 1'b1;
+      end
+      resq_count_reg <= resq_count_reg + {{(QCOUNT_W - 1) {1'b0}}, result_push} -
+          {{(QCOUNT_W - 1) {1'b0}}, do_pop};
+    end
+  end
+
+  // Halt, abort, watchdog budget
+  wire end_halts = job_end && ((end_status == `ANM_RES_CONFIG) || (end_status == `ANM_RES_BUS) ||
+      (end_status == `ANM_RES_TIMEOUT));
+  wire end_error = job_end && ((end_status == `ANM_RES_CONFIG) || (end_status == `ANM_RES_BUS));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      halted_reg <= 1'b0;
+      abort_req_reg <= 1'b0;
+      watchdog_reg <= 32'd0;
+    end else begin
+      if (end_halts) begin
+        halted_reg <= 1'b1;
+      end else if (do_resume) begin
+        halted_reg <= 1'b0;
+      end
+      abort_req_reg <= do_abort;
+      if (reg_write && sel_watchdog) begin
+        watchdog_reg <= s_apb_pwdata;
+      end
+    end
+  end
+
+  // Interrupt
+  wire [`ANM_IRQ_W-1:0] irq_set;
+  assign irq_set[`ANM_IRQ_JOB_END] = job_end;
+  assign irq_set[`ANM_IRQ_ERROR]   = end_error;
+  assign irq_set[`ANM_IRQ_TIMEOUT] = timeout;
+  wire [`ANM_IRQ_W-1:0] irq_clear = (reg_write && sel_irq_status) ?
+      s_apb_pwdata[`ANM_IRQ_W-1:0] : {`ANM_IRQ_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_en_reg <= {`ANM_IRQ_W{1'b0}};
+      irq_status_reg <= {`ANM_IRQ_W{1'b0}};
+      irq_reg <= 1'b0;
+    end else begin
+      if (reg_write && sel_irq_en) begin
+        irq_en_reg <= s_apb_pwdata[`ANM_IRQ_W-1:0];
+      end
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
+      irq_reg <= |(irq_status_reg & irq_en_reg);
+    end
+  end
+
+  // Error capture, first error after job start, read error first
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      err_resp_reg <= 2'b00;
+      err_addr_reg <= {`ANM_ADDR_W{1'b0}};
+      err_source_reg <= 2'b00;
+      cfg_err_reg <= {`ANM_CFGERR_W{1'b0}};
+    end else begin
+      if (job_start) begin
+        err_valid_reg  <= 1'b0;
+        err_resp_reg   <= 2'b00;
+        err_addr_reg   <= {`ANM_ADDR_W{1'b0}};
+        err_source_reg <= 2'b00;
+      end else if (!err_valid_reg && rd_err_valid) begin
+        err_valid_reg  <= 1'b1;
+        err_resp_reg   <= rd_err_resp;
+        err_addr_reg   <= rd_err_addr;
+        err_source_reg <= {1'b0, rd_err_source};
+      end else if (!err_valid_reg && wr_err_valid) begin
+        err_valid_reg  <= 1'b1;
+        err_resp_reg   <= wr_err_resp;
+        err_addr_reg   <= wr_err_addr;
+        err_source_reg <= {1'b1, wr_err_source};
+      end
+
+      if (job_start) begin
+        cfg_err_reg <= {`ANM_CFGERR_W{1'b0}};
+      end else if (job_end) begin
+        cfg_err_reg <= cfg_err;
+      end
+    end
+  end
+
+  // Read data
+  reg [DATA_W-1:0] read_word;
+
+  always @(*) begin
+    read_word = {DATA_W{1'b0}};
+    if (sel_id) begin
+      read_word = `ANM_ID_VALUE;
+    end
+    if (sel_status) begin
+      read_word[`ANM_STATUS_BUSY] = ctl_busy;
+      read_word[`ANM_STATUS_HALTED] = halted_reg;
+      read_word[`ANM_STATUS_TABLE_BUSY] = table_busy;
+      read_word[`ANM_STATUS_UNWINDING] = ctl_unwinding;
+      read_word[`ANM_STATUS_JOBQ] = jobq_count_reg;
+      read_word[`ANM_STATUS_RESQ] = resq_count_reg;
+    end
+    if (sel_irq_en) begin
+      read_word[`ANM_IRQ_W-1:0] = irq_en_reg;
+    end
+    if (sel_irq_status) begin
+      read_word[`ANM_IRQ_W-1:0] = irq_status_reg;
+    end
+    if (sel_watchdog) begin
+      read_word = watchdog_reg;
+    end
+    if (sel_err_info) begin
+      read_word[`ANM_ERR_VALID]  = err_valid_reg;
+      read_word[`ANM_ERR_RESP]   = err_resp_reg;
+      read_word[`ANM_ERR_SOURCE] = err_source_reg;
+    end
+    if (sel_err_addr_lo) begin
+      read_word = err_addr_reg[31:0];
+    end
+    if (sel_err_addr_hi) begin
+      read_word[ADDR_HI_W-1:0] = err_addr_reg[`ANM_ADDR_W-1:32];
+    end
+    if (sel_outstanding) begin
+      read_word[`ANM_OUTS_RD] = rd_outstanding;
+      read_word[`ANM_OUTS_WR] = wr_outstanding;
+    end
+    if (sel_result_tag) begin
+      read_word[TAG_W-1:0] = result_head[RES_TAG_LSB+:TAG_W];
+    end
+    if (sel_result_status) begin
+      read_word[`ANM_RESULT_CODE]  = result_head[RES_CODE_LSB+:`ANM_RES_W];
+      read_word[`ANM_RESULT_OVF]   = result_head[RES_OVF_BIT];
+      read_word[`ANM_RESULT_VALID] = !resq_empty;
+    end
+    if (sel_result_records) begin
+      read_word[`ANM_RECCNT_W-1:0] = result_head[RES_RECORDS_LSB+:`ANM_RECCNT_W];
+    end
+    if (sel_result_sat) begin
+      read_word[`ANM_SATCNT_W-1:0] = result_head[RES_SAT_LSB+:`ANM_SATCNT_W];
+    end
+    if (sel_table_addr) begin
+      read_word[`ANM_TADDR_W-1:0] = table_addr_reg;
+    end
+    if (sel_cfg_err) begin
+      read_word[`ANM_CFGERR_W-1:0] = cfg_err_reg;
+    end
+    if (sel_job_ctrl) begin
+      read_word[`ANM_JC_LOOKS] = staging_reg[`ANM_JOB_LOOKS];
+      read_word[`ANM_JC_EST] = staging_reg[`ANM_JOB_EST];
+      read_word[`ANM_JC_FUSE_K] = staging_reg[`ANM_JOB_FUSE_K];
+      read_word[`ANM_JC_POOLED] = staging_reg[`ANM_JOB_POOLED];
+      read_word[`ANM_JC_FILTER] = staging_reg[`ANM_JOB_FILTER];
+    end
+    if (sel_job_size) begin
+      read_word[`ANM_JS_RANGE]   = staging_reg[`ANM_JOB_RANGE];
+      read_word[`ANM_JS_DOPPLER] = staging_reg[`ANM_JOB_DOPPLER];
+    end
+    if (sel_job_window) begin
+      read_word[`ANM_JW_TR] = staging_reg[`ANM_JOB_TR];
+      read_word[`ANM_JW_GR] = staging_reg[`ANM_JOB_GR];
+      read_word[`ANM_JW_TD] = staging_reg[`ANM_JOB_TD];
+      read_word[`ANM_JW_GD] = staging_reg[`ANM_JOB_GD];
+    end
+    if (sel_job_integ) begin
+      read_word[`ANM_JI_SHIFT] = staging_reg[`ANM_JOB_SHIFT];
+    end
+    if (sel_job_censor) begin
+      read_word = staging_reg[`ANM_JOB_CENSOR];
+    end
+    if (sel_job_osrank) begin
+      read_word[`ANM_JO_K] = staging_reg[`ANM_JOB_OSK];
+    end
+    if (sel_job_weights) begin
+      read_word[`ANM_JWT_A] = staging_reg[`ANM_JOB_WA];
+      read_word[`ANM_JWT_B] = staging_reg[`ANM_JOB_WB];
+    end
+    if (sel_job_cap) begin
+      read_word[`ANM_JCAP_CAP] = staging_reg[`ANM_JOB_CAP];
+    end
+    if (sel_job_trows) begin
+      read_word[`ANM_JT_ROW] = staging_reg[`ANM_JOB_TROW];
+      read_word[`ANM_JT_PREGION] = staging_reg[`ANM_JOB_PREGION];
+    end
+    if (sel_job_tag) begin
+      read_word[`ANM_JTAG_TAG] = staging_reg[`ANM_JOB_TAG];
+    end
+    if (sel_rec_base_lo) begin
+      read_word = rec_base[31:0];
+    end
+    if (sel_rec_base_hi) begin
+      read_word[ADDR_HI_W-1:0] = rec_base[`ANM_ADDR_W-1:32];
+    end
+    if (sel_snap_base_lo) begin
+      read_word = snap_base[31:0];
+    end
+    if (sel_snap_base_hi) begin
+      read_word[ADDR_HI_W-1:0] = snap_base[`ANM_ADDR_W-1:32];
+    end
+    if (sel_chmask) begin
+      read_word = chmask_padded[32*block_word+:32];
+    end
+    if (sel_look) begin
+      case (block_word)
+        LOOK_CUBE_LO: read_word = look_cube[31:0];
+        LOOK_CUBE_HI: read_word[ADDR_HI_W-1:0] = look_cube[`ANM_ADDR_W-1:32];
+        LOOK_DSTRIDE: read_word = look_dstride;
+        LOOK_RSTRIDE: read_word = look_rstride;
+        LOOK_MAP_LO: read_word = look_map[31:0];
+        LOOK_MAP_HI: read_word[ADDR_HI_W-1:0] = look_map[`ANM_ADDR_W-1:32];
+        default: ;
+      endcase
+    end
+  end
+
+  // TABLE_DATA reads return the RAM output in the cycle after the read
+  wire [DATA_W-1:0] table_word = {{(DATA_W - `ANM_TENTRY_W) {1'b0}}, table_rdata};
+  wire read_ok = apb_done && !s_apb_pwrite && !apb_error;
+
+  assign s_apb_prdata = !read_ok ? {DATA_W{1'b0}} : table_rd_pending_reg ? table_word : read_word;
+  assign s_apb_pready = apb_ready;
+  assign s_apb_pslverr = apb_done && apb_error;
+
+  assign irq = irq_reg;
+  assign job_cfg = job_cfg_reg;
+  assign job_pending = !jobq_empty && !halted_reg && !resq_full;
+  assign watchdog_budget = watchdog_reg;
+  assign abort_req = abort_req_reg;
+
+  // Accesses are not filtered by privilege, so PPROT is ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_pprot = |s_apb_pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,156 @@
+// Job sequencer rules
+
+`include "anm_defs.vh"
+
+module anm_ctl_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     job_pending,
+    input logic                     job_start,
+    input logic                     job_clear,
+    input logic                     unwind,
+    input logic                     job_end,
+    input logic [   `ANM_RES_W-1:0] end_status,
+    input logic [`ANM_CFGERR_W-1:0] cfg_err,
+    input logic                     timeout,
+    input logic                     ctl_busy,
+    input logic                     table_busy,
+    input logic                     tbl_rd_en,
+    input logic                     sh_wr_en,
+    input logic                     kp_wr_en,
+    input logic                     rd0_cmd_valid,
+    input logic                     rd0_cmd_ready,
+    input logic [  `ANM_ADDR_W-1:0] rd0_cmd_addr,
+    input logic [ `ANM_BEATS_W-1:0] rd0_cmd_beats,
+    input logic [  `ANM_RTAG_W-1:0] rd0_cmd_tag,
+    input logic                     rd_idle,
+    input logic                     wr_idle
+);
+
+  // Job bookkeeping
+  logic job_open;
+  logic command_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_open <= 1'b0;
+      command_seen <= 1'b0;
+    end else begin
+      if (job_start) begin
+        job_open <= 1'b1;
+        command_seen <= 1'b0;
+      end else if (job_end) begin
+        job_open <= 1'b0;
+      end
+      if (rd0_cmd_valid) begin
+        command_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Start and end
+  a_start_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_pending)
+  else $error("job_start without job_pending");
+
+  a_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !job_open)
+  else $error("job_start while a job is open");
+
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> job_open && !job_start)
+  else $error("job_end without an open job");
+
+  a_end_status :
+  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> end_status != `ANM_RES_NONE)
+  else $error("job_end with no status");
+
+  a_cfg_err_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_err != '0 |-> job_end && end_status == `ANM_RES_CONFIG)
+  else $error("cfg_err outside a CONFIG job end");
+
+  a_busy_open :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_busy == job_open)
+  else $error("ctl_busy does not match the open job");
+
+  a_timeout_open :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout |-> job_open)
+  else $error("timeout outside a job");
+
+  // Commands
+  a_no_cmd_unwind :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind |-> !rd0_cmd_valid)
+  else $error("read command during unwind");
+
+  a_no_cmd_table :
+  assert property (@(posedge clk) disable iff (!rst_n) table_busy |-> !rd0_cmd_valid)
+  else $error("read command while the table copy runs");
+
+  a_no_cmd_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end && end_status == `ANM_RES_CONFIG |-> !command_seen && !rd0_cmd_valid)
+  else $error("read command in a job with a config error");
+
+  a_no_cmd_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_open |-> !rd0_cmd_valid)
+  else $error("read command outside a job");
+
+  a_copy_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rd0_cmd_valid |-> !sh_wr_en && !kp_wr_en)
+  else $error("read command before the shadow and k' writes finished");
+
+  // A command is withdrawn only when the job starts to unwind
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd0_cmd_valid && !rd0_cmd_ready |=> rd0_cmd_valid || unwind)
+  else $error("read command dropped before ready");
+
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd0_cmd_valid && !rd0_cmd_ready |=> unwind ||
+      $stable(
+      {rd0_cmd_addr, rd0_cmd_beats, rd0_cmd_tag}
+  ))
+  else $error("read command changed while stalled");
+
+  // Table port
+  a_table_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_rd_en |-> table_busy)
+  else $error("table read without table_busy");
+
+  // Unwind
+  a_unwind_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(unwind) |-> $past(rd_idle && wr_idle))
+  else $error("unwind dropped with AXI transactions outstanding");
+
+  a_unwind_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(unwind) |-> job_clear && job_end)
+  else $error("unwind ended without job_clear and job_end");
+
+endmodule
+
+bind anm_ctl anm_ctl_chk u_ctl_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .job_pending  (job_pending),
+    .job_start    (job_start),
+    .job_clear    (job_clear),
+    .unwind       (unwind),
+    .job_end      (job_end),
+    .end_status   (end_status),
+    .cfg_err      (cfg_err),
+    .timeout      (timeout),
+    .ctl_busy     (ctl_busy),
+    .table_busy   (table_busy),
+    .tbl_rd_en    (tbl_rd_en),
+    .sh_wr_en     (sh_wr_en),
+    .kp_wr_en     (kp_wr_en),
+    .rd0_cmd_valid(rd0_cmd_valid),
+    .rd0_cmd_ready(rd0_cmd_ready),
+    .rd0_cmd_addr (rd0_cmd_addr),
+    .rd0_cmd_beats(rd0_cmd_beats),
+    .rd0_cmd_tag  (rd0_cmd_tag),
+    .rd_idle      (rd_idle),
+    .wr_idle      (wr_idle)
+);
