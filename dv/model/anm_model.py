@@ -1,0 +1,694 @@
+"""Transaction-level reference model of the Anemone-CFAR block."""
+
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# Sizes and encodings, as in rtl/anm_defs.vh
+MAX_LOOKS = 4
+MAX_RANGE = 512
+MAX_DOPPLER = 256
+CHANNELS = 192
+CELL_BEATS = 24
+CELL_BYTES = 768
+BEAT_BYTES = 32
+MAP_PITCH = 2048
+RECORD_BYTES = 32
+MAX_TR = 32
+MAX_GR = 4
+MAX_TD = 8
+MAX_GD = 3
+MAX_CAP = 4096
+TROW_ENTRIES = 128
+POOL_ENTRIES = 512
+TABLE_ENTRIES = 4096
+TENTRY_MAX = (1 << 24) - 1
+ADDR_MASK = (1 << 40) - 1
+WORD_MAX = (1 << 32) - 1
+FILL_BYTE = 0xA5
+
+EST_CA, EST_GO, EST_SO, EST_WCA, EST_CC, EST_OS, EST_CMLD = range(7)
+EST_NAMES = {"CA": EST_CA, "GO": EST_GO, "SO": EST_SO, "WCA": EST_WCA,
+             "CC": EST_CC, "OS": EST_OS, "CMLD": EST_CMLD}
+
+RES_NONE, RES_DONE, RES_CONFIG, RES_BUS, RES_TIMEOUT, RES_ABORTED = range(6)
+
+CFGERR_LOOKS = 0
+CFGERR_RANGE = 1
+CFGERR_DOPPLER = 2
+CFGERR_WINDOW = 3
+CFGERR_RSPAN = 4
+CFGERR_DSPAN = 5
+CFGERR_EST = 6
+CFGERR_FUSE = 7
+CFGERR_OSK = 8
+CFGERR_CAP = 9
+CFGERR_ALIGN = 10
+CFGERR_STRIDE = 11
+
+# APB register offsets
+REG_ID = 0x0000
+REG_CTRL = 0x0004
+REG_STATUS = 0x0008
+REG_IRQ_EN = 0x000C
+REG_IRQ_STATUS = 0x0010
+REG_WATCHDOG = 0x0014
+REG_ERR_INFO = 0x0018
+REG_ERR_ADDR_LO = 0x001C
+REG_ERR_ADDR_HI = 0x0020
+REG_OUTSTANDING = 0x0024
+REG_RESULT_TAG = 0x0028
+REG_RESULT_STATUS = 0x002C
+REG_RESULT_RECORDS = 0x0030
+REG_RESULT_SAT = 0x0034
+REG_TABLE_ADDR = 0x0038
+REG_TABLE_DATA = 0x003C
+REG_CFG_ERR = 0x0040
+REG_JOB_CTRL = 0x0100
+REG_JOB_SIZE = 0x0104
+REG_JOB_WINDOW = 0x0108
+REG_JOB_INTEG = 0x010C
+REG_JOB_CENSOR = 0x0110
+REG_JOB_OSRANK = 0x0114
+REG_JOB_WEIGHTS = 0x0118
+REG_JOB_CAP = 0x011C
+REG_JOB_TROWS = 0x0120
+REG_JOB_TAG = 0x0124
+REG_REC_BASE_LO = 0x0128
+REG_REC_BASE_HI = 0x012C
+REG_SNAP_BASE_LO = 0x0130
+REG_SNAP_BASE_HI = 0x0134
+REG_CHMASK0 = 0x0140
+REG_LOOK0 = 0x0180
+REG_LOOK_STRIDE = 0x0020
+ID_VALUE = 0x414E4D01
+
+CTRL_PUSH = 1 << 0
+CTRL_ABORT = 1 << 1
+CTRL_RESUME = 1 << 2
+CTRL_POP = 1 << 3
+
+STATUS_BUSY = 1 << 0
+STATUS_HALTED = 1 << 1
+STATUS_UNWINDING = 1 << 3
+IRQ_JOB_END = 1 << 0
+IRQ_ERROR = 1 << 1
+IRQ_TIMEOUT = 1 << 2
+RESULT_VALID = 1 << 31
+RESULT_OVF = 1 << 8
+
+# Sentinel above every map word, for padding the OS window
+_VOID = 1 << 40
+
+
+@dataclass
+class Job:
+    """Every field a job carries, as software stages it."""
+    looks: int = 1
+    est: int = EST_CA
+    fuse_k: int = 1
+    pooled: int = 0
+    filter: int = 1
+    range: int = 32
+    doppler: int = 4
+    tr: int = 8
+    gr: int = 1
+    td: int = 1
+    gd: int = 0
+    shift: int = 0
+    censor: int = WORD_MAX
+    osk: int = 0
+    wa: int = 1 << 14
+    wb: int = 1 << 14
+    cap: int = MAX_CAP
+    trow: int = 0
+    pregion: int = 0
+    tag: int = 0
+    rec_base: int = 0
+    snap_base: int = 0
+    chmask: int = (1 << CHANNELS) - 1
+    cube_base: list = field(default_factory=lambda: [0] * MAX_LOOKS)
+    dstride: list = field(default_factory=lambda: [0] * MAX_LOOKS)
+    rstride: list = field(default_factory=lambda: [CELL_BYTES] * MAX_LOOKS)
+    map_base: list = field(default_factory=lambda: [0] * MAX_LOOKS)
+
+    @classmethod
+    def from_dict(cls, fields):
+        job = cls()
+        for key, value in fields.items():
+            if key == "comment":
+                continue
+            if not hasattr(job, key):
+                raise KeyError("job has no field %r" % key)
+            if key == "est" and isinstance(value, str):
+                value = EST_NAMES[value.upper()]
+            elif isinstance(value, str):
+                value = int(value, 0)
+            elif isinstance(value, list):
+                value = [int(v, 0) if isinstance(v, str) else v for v in value]
+            if key in ("cube_base", "dstride", "rstride", "map_base"):
+                value = list(value) + [0] * (MAX_LOOKS - len(value))
+            setattr(job, key, value)
+        return job
+
+    def register_writes(self):
+        """Staging register writes (offset, value) for this job, all of them."""
+        writes = [
+            (REG_JOB_CTRL, (self.looks & 7) | (self.est & 7) << 4
+             | (self.fuse_k & 7) << 8 | (self.pooled & 1) << 11
+             | (self.filter & 1) << 12),
+            (REG_JOB_SIZE, (self.range & 0x3FF) | (self.doppler & 0x1FF) << 16),
+            (REG_JOB_WINDOW, (self.tr & 0x3F) | (self.gr & 7) << 8
+             | (self.td & 0xF) << 16 | (self.gd & 3) << 24),
+            (REG_JOB_INTEG, self.shift & 0x1F),
+            (REG_JOB_CENSOR, self.censor & WORD_MAX),
+            (REG_JOB_OSRANK, self.osk & 0x7F),
+            (REG_JOB_WEIGHTS, (self.wa & 0xFFFF) | (self.wb & 0xFFFF) << 16),
+            (REG_JOB_CAP, self.cap & 0x1FFF),
+            (REG_JOB_TROWS, (self.trow & 0x1F) | (self.pregion & 7) << 8),
+            (REG_JOB_TAG, self.tag & 0xFFFF),
+            (REG_REC_BASE_LO, self.rec_base & WORD_MAX),
+            (REG_REC_BASE_HI, (self.rec_base >> 32) & 0xFF),
+            (REG_SNAP_BASE_LO, self.snap_base & WORD_MAX),
+            (REG_SNAP_BASE_HI, (self.snap_base >> 32) & 0xFF),
+        ]
+        for index in range(CHANNELS // 32):
+            writes.append((REG_CHMASK0 + 4 * index,
+                           (self.chmask >> (32 * index)) & WORD_MAX))
+        for look in range(MAX_LOOKS):
+            base = REG_LOOK0 + REG_LOOK_STRIDE * look
+            writes += [
+                (base + 0x00, self.cube_base[look] & WORD_MAX),
+                (base + 0x04, (self.cube_base[look] >> 32) & 0xFF),
+                (base + 0x08, self.dstride[look] & WORD_MAX),
+                (base + 0x0C, self.rstride[look] & WORD_MAX),
+                (base + 0x10, self.map_base[look] & WORD_MAX),
+                (base + 0x14, (self.map_base[look] >> 32) & 0xFF),
+            ]
+        return writes
+
+    @property
+    def doppler_reach(self):
+        """W = max(Td+Gd, 1), the rows on each side a CUT row needs."""
+        return max(self.td + self.gd, 1)
+
+
+class Memory:
+    """Sparse byte memory in 32-byte beats. Unwritten beats read 0xA5."""
+
+    def __init__(self):
+        self.beats = {}
+
+    def write(self, addr, data):
+        data = bytes(data)
+        assert addr % BEAT_BYTES == 0 and len(data) % BEAT_BYTES == 0
+        for offset in range(0, len(data), BEAT_BYTES):
+            self.beats[(addr + offset) & ADDR_MASK] = data[offset:offset + BEAT_BYTES]
+
+    def read(self, addr, length):
+        assert addr % BEAT_BYTES == 0 and length % BEAT_BYTES == 0
+        fill = bytes([FILL_BYTE]) * BEAT_BYTES
+        return b"".join(self.beats.get((addr + offset) & ADDR_MASK, fill)
+                        for offset in range(0, length, BEAT_BYTES))
+
+    def copy(self):
+        other = Memory()
+        other.beats = dict(self.beats)
+        return other
+
+
+def cell_address(job, look, d, r):
+    return (job.cube_base[look] + d * job.dstride[look]
+            + r * job.rstride[look]) & ADDR_MASK
+
+
+# Config check
+
+def config_errors(job, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
+    bits = 0
+    if job.looks == 0 or job.looks > MAX_LOOKS:
+        bits |= 1 << CFGERR_LOOKS
+    if job.range == 0 or job.range > max_range:
+        bits |= 1 << CFGERR_RANGE
+    if job.doppler == 0 or job.doppler > max_doppler:
+        bits |= 1 << CFGERR_DOPPLER
+    if (job.tr == 0 or job.tr > MAX_TR or job.gr > MAX_GR or job.td > MAX_TD
+            or job.gd > MAX_GD):
+        bits |= 1 << CFGERR_WINDOW
+    if job.range < 2 * (job.tr + job.gr) + 1:
+        bits |= 1 << CFGERR_RSPAN
+    if 2 * (job.td + job.gd) + 1 > job.doppler:
+        bits |= 1 << CFGERR_DSPAN
+    if job.est == 7:
+        bits |= 1 << CFGERR_EST
+    if not job.pooled and (job.fuse_k == 0 or job.fuse_k > job.looks):
+        bits |= 1 << CFGERR_FUSE
+    if job.est in (EST_OS, EST_CMLD) and (job.osk == 0 or job.osk > 2 * job.tr):
+        bits |= 1 << CFGERR_OSK
+    if job.cap == 0 or job.cap > MAX_CAP:
+        bits |= 1 << CFGERR_CAP
+    used = range(min(job.looks, MAX_LOOKS))
+    aligned = [job.rec_base, job.snap_base]
+    for look in used:
+        aligned += [job.cube_base[look], job.dstride[look], job.rstride[look],
+                    job.map_base[look]]
+    if any(value % BEAT_BYTES for value in aligned):
+        bits |= 1 << CFGERR_ALIGN
+    if any(job.rstride[look] < CELL_BYTES for look in used):
+        bits |= 1 << CFGERR_STRIDE
+    return bits
+
+
+# Integration
+
+def round_half_even_shift(total, shift):
+    """total / 2^shift rounded to nearest, ties to even (int64 arrays)."""
+    total = np.asarray(total, dtype=np.int64)
+    if shift == 0:
+        return total.copy()
+    quotient = total >> shift
+    remainder = total & ((1 << shift) - 1)
+    half = 1 << (shift - 1)
+    round_up = (remainder > half) | ((remainder == half) & ((quotient & 1) == 1))
+    return quotient + round_up.astype(np.int64)
+
+
+def channel_mask_vector(chmask):
+    return np.array([(chmask >> c) & 1 for c in range(CHANNELS)], dtype=np.int64)
+
+
+def integrate_samples(samples, chmask, shift):
+    """samples: int array (..., 192, 2) of I, Q. Returns (words, saturated)."""
+    iq = np.asarray(samples, dtype=np.int64)
+    power = iq[..., 0] * iq[..., 0] + iq[..., 1] * iq[..., 1]
+    total = (power * channel_mask_vector(chmask)).sum(axis=-1)
+    word = round_half_even_shift(total, shift)
+    saturated = word > WORD_MAX
+    return np.minimum(word, WORD_MAX), saturated
+
+
+def read_cube(job, mem, look):
+    """Samples of one look as int16 (D, R, 192, 2)."""
+    rows = []
+    for d in range(job.doppler):
+        cells = [mem.read(cell_address(job, look, d, r), CELL_BYTES)
+                 for r in range(job.range)]
+        rows.append(np.frombuffer(b"".join(cells), dtype="<i2"))
+    return np.stack(rows).reshape(job.doppler, job.range, CHANNELS, 2)
+
+
+def integrate(job, mem):
+    """Power maps (L, D, R) int64 and the job's saturation count."""
+    maps = np.zeros((job.looks, job.doppler, job.range), dtype=np.int64)
+    saturated = 0
+    for look in range(job.looks):
+        words, sat = integrate_samples(read_cube(job, mem, look), job.chmask,
+                                       job.shift)
+        maps[look] = words
+        saturated += int(sat.sum())
+    return maps, saturated
+
+
+# Window sums
+
+def _range_arm(prefix, lo, hi, length):
+    """Sum and count of columns lo..hi (per r, clipped to the map)."""
+    lo_c = np.clip(lo, 0, length)
+    hi_c = np.clip(hi + 1, 0, length)
+    hi_c = np.maximum(hi_c, lo_c)
+    return prefix[:, hi_c] - prefix[:, lo_c], hi_c - lo_c
+
+
+def window_sums(power, tr, gr, td, gd, censor):
+    """Arm sums and counts of every CUT of one look's map (D, R).
+
+    Returns a dict of (D, R) arrays: CUT, U, V, A, B, nU, nV, the censored
+    sums UC, VC, AC, BC and their counts nUC, nVC, nAC, nBC.
+    """
+    power = np.asarray(power, dtype=np.int64)
+    rows, length = power.shape
+    kept = np.where(power > censor, 0, power)
+    kept_count = (power <= censor).astype(np.int64)
+    r = np.arange(length)
+    out = {"CUT": power.copy()}
+
+    for name, values in (("", power), ("C", kept), ("count", kept_count)):
+        prefix = np.zeros((rows, length + 1), dtype=np.int64)
+        prefix[:, 1:] = np.cumsum(values, axis=1)
+        lead, lead_n = _range_arm(prefix, r - gr - tr, r - gr - 1, length)
+        lag, lag_n = _range_arm(prefix, r + gr + 1, r + gr + tr, length)
+        arm_a = np.zeros_like(power)
+        arm_b = np.zeros_like(power)
+        for k in range(1, td + 1):
+            arm_a += np.roll(values, gd + k, axis=0)
+            arm_b += np.roll(values, -(gd + k), axis=0)
+        if name == "":
+            out.update(U=lead, V=lag, A=arm_a, B=arm_b,
+                       nU=np.broadcast_to(lead_n, power.shape).copy(),
+                       nV=np.broadcast_to(lag_n, power.shape).copy())
+        elif name == "C":
+            out.update(UC=lead, VC=lag, AC=arm_a, BC=arm_b)
+        else:
+            out.update(nUC=lead, nVC=lag, nAC=arm_a, nBC=arm_b)
+    return out
+
+
+def range_training(power, tr, gr):
+    """Range training cells of every CUT, (D, R, 2*Tr), void cells = _VOID."""
+    power = np.asarray(power, dtype=np.int64)
+    rows, length = power.shape
+    pad = tr + gr
+    padded = np.full((rows, length + 2 * pad), _VOID, dtype=np.int64)
+    padded[:, pad:pad + length] = power
+    offsets = list(range(-gr - tr, -gr)) + list(range(gr + 1, gr + tr + 1))
+    r = np.arange(length)
+    cols = np.stack([pad + r + o for o in offsets], axis=1)
+    return padded[:, cols]
+
+
+def os_rank(osk, n, tr):
+    """k' = ceil(k*n / (2*Tr))."""
+    return (osk * np.asarray(n, dtype=np.int64) + 2 * tr - 1) // (2 * tr)
+
+
+# Estimators
+
+def estimate(job, sums, power=None):
+    """Z, m and table index n of one look (all (D, R) arrays).
+
+    m = 0 means the look makes no decision. Z is int64 (WCA Z stays below 2^55).
+    """
+    est = job.est
+    n1 = sums["nU"] + job.td
+    n2 = sums["nV"] + job.td
+    half1 = sums["U"] + sums["A"]
+    half2 = sums["V"] + sums["B"]
+    zeros = np.zeros_like(half1)
+
+    if est == EST_CA:
+        return half1 + half2, n1 + n2, n1 + n2
+
+    if est in (EST_GO, EST_SO):
+        use1 = n1 > 0
+        use2 = n2 > 0
+        if est == EST_SO:
+            use1 = use1 & (sums["nU"] == job.tr)
+            use2 = use2 & (sums["nV"] == job.tr)
+        cross1 = half1 * n2
+        cross2 = half2 * n1
+        if est == EST_GO:
+            pick1 = cross1 >= cross2
+        else:
+            pick1 = cross1 <= cross2
+        take1 = use1 & (~use2 | pick1)
+        take2 = use2 & ~take1
+        z = np.where(take1, half1, np.where(take2, half2, zeros))
+        m = np.where(take1, n1, np.where(take2, n2, zeros))
+        return z, m, n1 + n2
+
+    if est == EST_WCA:
+        used = ((job.wa != 0) & (n1 > 0)) | ((job.wb != 0) & (n2 > 0))
+        z = job.wa * half1 + job.wb * half2
+        m = np.where(used, n1 + n2, 0)
+        return np.where(used, z, 0), m, 64 + n1 - n2
+
+    if est == EST_CC:
+        z = sums["UC"] + sums["VC"] + sums["AC"] + sums["BC"]
+        m = sums["nUC"] + sums["nVC"] + sums["nAC"] + sums["nBC"]
+        return z, m, m
+
+    if est in (EST_OS, EST_CMLD):
+        if power is None:
+            raise ValueError("OS and CMLD need the power map")
+        n = sums["nU"] + sums["nV"]
+        rank = os_rank(job.osk, n, job.tr)
+        ordered = np.sort(range_training(power, job.tr, job.gr), axis=-1)
+        index = np.clip(rank - 1, 0, ordered.shape[-1] - 1)[..., None]
+        if est == EST_OS:
+            z = np.take_along_axis(ordered, index, axis=-1)[..., 0]
+            m = np.where(rank > 0, 1, 0)
+        else:
+            partial = np.cumsum(np.where(ordered >= _VOID, 0, ordered), axis=-1)
+            z = np.take_along_axis(partial, index, axis=-1)[..., 0]
+            m = rank
+        return np.where(rank > 0, z, 0), m, n
+
+    raise ValueError("estimator %d has no definition" % est)
+
+
+def cut_scale(est):
+    """log2 of the CUT-side factor: 2^16, and 2^30 for WCA (UQ2.14 weights)."""
+    return 30 if est == EST_WCA else 16
+
+
+def _fits(*arrays):
+    bits = 0
+    for value in arrays:
+        top = int(np.max(np.abs(value))) if np.size(value) else 0
+        bits += max(top, 1).bit_length()
+    return bits < 62
+
+
+def test_decision(cut, m, scale, multiplier, z):
+    """Declared where m > 0 and cut*m*2^scale >= multiplier*z, exactly."""
+    cut = np.asarray(cut, dtype=np.int64)
+    m = np.asarray(m, dtype=np.int64)
+    multiplier = np.asarray(multiplier, dtype=np.int64)
+    z = np.asarray(z, dtype=np.int64)
+    if _fits(cut, m) and _fits(multiplier, z) and np.max(cut * m, initial=0) < (1 << (62 - scale)):
+        left = (cut * m) << scale
+        right = multiplier * z
+    else:
+        left = (cut.astype(object) * m.astype(object)) * (1 << scale)
+        right = multiplier.astype(object) * z.astype(object)
+    return (m > 0) & np.asarray(left >= right, dtype=bool)
+
+
+def table_lookup(table, base, index):
+    """Table entries at base+index. Unloaded entries are an error."""
+    index = np.asarray(index, dtype=np.int64)
+    flat = np.asarray([TENTRY_MAX if v is None else v for v in table], dtype=np.int64)
+    loaded = np.asarray([v is not None for v in table])
+    addr = base + index
+    if not loaded[addr].all():
+        missing = sorted(set(int(a) for a in addr[~loaded[addr]]))
+        raise ValueError("table entries %s read but never loaded" % missing[:8])
+    return flat[addr]
+
+
+@dataclass
+class Decisions:
+    looks: list          # per look: dict of window sums, z, m, n, decided
+    fused: np.ndarray    # (D, R) bool
+    fused_power: np.ndarray  # (D, R) int64, sum of the L looks' CUT words
+    pooled: dict = None
+
+
+def decide(job, maps, table):
+    """Per-look decisions, fused decision and fused power of a whole frame."""
+    per_look = []
+    scale = cut_scale(job.est)
+    for look in range(job.looks):
+        sums = window_sums(maps[look], job.tr, job.gr, job.td, job.gd, job.censor)
+        z, m, n = estimate(job, sums, maps[look])
+        multiplier = table_lookup(table, job.trow * TROW_ENTRIES, n)
+        decided = test_decision(sums["CUT"], m, scale, multiplier, z)
+        per_look.append(dict(sums=sums, z=z, m=m, n=n, decided=decided))
+
+    fused_power = np.sum(maps[:job.looks], axis=0)
+    pooled = None
+    if job.pooled:
+        z_pool = sum(p["z"] for p in per_look)
+        m_pool = sum(p["m"] for p in per_look)
+        n_pool = sum(p["n"] for p in per_look)
+        multiplier = table_lookup(table, job.pregion * POOL_ENTRIES, n_pool)
+        fused = test_decision(fused_power, m_pool, scale, multiplier, z_pool)
+        pooled = dict(z=z_pool, m=m_pool, n=n_pool)
+    else:
+        votes = sum(p["decided"].astype(np.int64) for p in per_look)
+        fused = votes >= job.fuse_k
+    return Decisions(per_look, fused, fused_power, pooled)
+
+
+# Local maximum, offsets and SNR
+
+def neighbours(d, r, rows, length):
+    """3x3 neighbours of (d, r): Doppler wraps, range clips, the CUT itself
+    (reached by wrapping when D <= 2) is left out. Each position once."""
+    seen = []
+    for i in (-1, 0, 1):
+        for j in (-1, 0, 1):
+            if i == 0 and j == 0:
+                continue
+            nd, nr = (d + i) % rows, r + j
+            if nr < 0 or nr >= length or (nd, nr) == (d, r):
+                continue
+            if (nd, nr) not in seen:
+                seen.append((nd, nr))
+    return seen
+
+
+def is_reported(d, r, fused_power, fused, filter_on):
+    if not fused[d, r]:
+        return False
+    if not filter_on:
+        return True
+    rows, length = fused_power.shape
+    centre = int(fused_power[d, r])
+    for nd, nr in neighbours(d, r, rows, length):
+        value = int(fused_power[nd, nr])
+        if value > centre:
+            return False
+        if value == centre and (nd, nr) < (d, r) and fused[nd, nr]:
+            return False
+    return True
+
+
+def parabolic_offset(left, centre, right):
+    """Vertex offset in units of 2^-12 bin, or 0 when the rule gives none."""
+    left, centre, right = int(left), int(centre), int(right)
+    curvature = left - 2 * centre + right
+    if centre >= left and centre >= right and curvature < 0:
+        delta = (left - right) / (2.0 * curvature)
+        return int(round(delta * (1 << 12)))
+    return 0
+
+
+def snr_code(cut_sum, look_count, noise_sum, noise_count):
+    """(code, cut_zero, noise_zero). code is the 16-bit field value."""
+    if cut_sum == 0:
+        return 0x8000, 1, int(noise_sum == 0)
+    if noise_sum == 0:
+        return 0x7FFF, 0, 1
+    ratio_db = 10.0 * (math.log10(cut_sum) + math.log10(noise_count)
+                       - math.log10(look_count) - math.log10(noise_sum))
+    code = int(round(256.0 * ratio_db))
+    code = max(-32768, min(32767, code))
+    return code & 0xFFFF, 0, 0
+
+
+def detection_record(job, decisions, d, r):
+    """Fields and 32-byte image of the record for the detection at (d, r)."""
+    fp = decisions.fused_power
+    rows, length = fp.shape
+    look_bits = [bool(p["decided"][d, r]) for p in decisions.looks]
+    if job.pooled:
+        part = list(range(job.looks))
+    else:
+        part = [look for look in range(job.looks) if look_bits[look]]
+    cut_sum = sum(int(decisions.looks[l]["sums"]["CUT"][d, r]) for l in part)
+    noise_sum = 0
+    noise_count = 0
+    for look in part:
+        sums = decisions.looks[look]["sums"]
+        noise_sum += int(sums["U"][d, r] + sums["V"][d, r] + sums["A"][d, r]
+                         + sums["B"][d, r])
+        noise_count += int(sums["nU"][d, r] + sums["nV"][d, r]) + 2 * job.td
+    snr, cut_zero, noise_zero = snr_code(cut_sum, len(part), noise_sum,
+                                         noise_count)
+
+    if 0 < r < length - 1:
+        range_offset = parabolic_offset(fp[d, r - 1], fp[d, r], fp[d, r + 1])
+    else:
+        range_offset = 0
+    doppler_offset = parabolic_offset(fp[(d - 1) % rows, r], fp[d, r],
+                                      fp[(d + 1) % rows, r])
+
+    power = int(fp[d, r])
+    mask = sum(1 << look for look in range(job.looks) if look_bits[look])
+    words = [0] * 8
+    words[0] = (r & 0x3FF) | (d & 0x1FF) << 16
+    words[1] = (snr | mask << 16 | len(part) << 20 | noise_zero << 24
+                | cut_zero << 25 | ((power >> 32) & 3) << 28)
+    words[2] = (range_offset & 0xFFFF) | (doppler_offset & 0xFFFF) << 16
+    words[3] = power & WORD_MAX
+    for look in range(job.looks):
+        words[4 + look] = int(decisions.looks[look]["sums"]["CUT"][d, r])
+    image = b"".join(w.to_bytes(4, "little") for w in words)
+    fields = dict(d=d, r=r, snr=snr, mask=mask, npart=len(part),
+                  noise_zero=noise_zero, cut_zero=cut_zero, power=power,
+                  range_offset=range_offset, doppler_offset=doppler_offset,
+                  cut=[int(decisions.looks[l]["sums"]["CUT"][d, r])
+                       for l in range(job.looks)])
+    return fields, image
+
+
+# Whole job
+
+@dataclass
+class JobResult:
+    status: int
+    cfg_err: int = 0
+    record_count: int = 0
+    overflow: int = 0
+    sat_count: int = 0
+    tag: int = 0
+    maps: np.ndarray = None
+    detections: list = field(default_factory=list)
+    decisions: Decisions = None
+    writes: dict = field(default_factory=dict)    # beat addr -> (data, mask)
+    records: dict = field(default_factory=dict)   # beat addr -> record image
+
+    @property
+    def status_word(self):
+        return RESULT_VALID | (self.overflow << 8) | self.status
+
+
+def map_writes(job, maps):
+    """Every beat of the map rows: (addr, data, mask) with words past R untouched."""
+    out = []
+    beats = (job.range + 7) // 8
+    for look in range(job.looks):
+        for d in range(job.doppler):
+            row = job.map_base[look] + MAP_PITCH * d
+            for beat in range(beats):
+                data = bytearray(BEAT_BYTES)
+                mask = bytearray(BEAT_BYTES)
+                for lane in range(8):
+                    r = beat * 8 + lane
+                    if r < job.range:
+                        data[4 * lane:4 * lane + 4] = int(maps[look, d, r]).to_bytes(4, "little")
+                        mask[4 * lane:4 * lane + 4] = b"\xff" * 4
+                out.append(((row + BEAT_BYTES * beat) & ADDR_MASK, bytes(data),
+                            bytes(mask)))
+    return out
+
+
+def run_job(job, mem, table, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
+    """Run one job to completion on the memory as it is at job start."""
+    cfg_err = config_errors(job, max_range, max_doppler)
+    if cfg_err:
+        return JobResult(status=RES_CONFIG, cfg_err=cfg_err, tag=job.tag)
+
+    maps, sat_count = integrate(job, mem)
+    decisions = decide(job, maps, table)
+    result = JobResult(status=RES_DONE, sat_count=sat_count, tag=job.tag,
+                       maps=maps, decisions=decisions)
+    for addr, data, mask in map_writes(job, maps):
+        result.writes[addr] = (data, mask)
+
+    full = b"\xff" * BEAT_BYTES
+    count = 0
+    for d in range(job.doppler):
+        for r in range(job.range):
+            if not is_reported(d, r, decisions.fused_power, decisions.fused,
+                               job.filter):
+                continue
+            if count >= job.cap:
+                result.overflow = 1
+                count += 1
+                continue
+            fields, image = detection_record(job, decisions, d, r)
+            fields["index"] = count
+            result.detections.append(fields)
+            for look in range(job.looks):
+                snap = mem.read(cell_address(job, look, d, r), CELL_BYTES)
+                dest = job.snap_base + CELL_BYTES * (count * job.looks + look)
+                for beat in range(CELL_BEATS):
+                    addr = (dest + BEAT_BYTES * beat) & ADDR_MASK
+                    result.writes[addr] = (snap[BEAT_BYTES * beat:BEAT_BYTES * (beat + 1)], full)
+            result.records[(job.rec_base + RECORD_BYTES * count) & ADDR_MASK] = image
+            count += 1
+    result.record_count = len(result.detections)
+    return result

@@ -1,0 +1,491 @@
+#!/usr/bin/env python3
+"""Build one top-level test case: mem.hex, apb.txt and expect.txt.
+
+Usage: gen_case.py CASE.json OUTDIR
+"""
+
+import argparse
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import anm_model as am  # noqa: E402
+import thresholds  # noqa: E402
+
+DEFAULT_PFA = 1e-4
+TARGET_AMPLITUDE = 576  # wanted mean |x|^2 per channel, in LSB^2
+JOB_REGION = 1 << 32
+CUBE_REGION = 0x0800_0000
+MAP_OFFSET = 0x2000_0000
+MAP_REGION = 0x0010_0000
+REC_OFFSET = 0x2100_0000
+SNAP_OFFSET = 0x2200_0000
+STATUS_NAMES = {"DONE": am.RES_DONE, "CONFIG": am.RES_CONFIG, "BUS": am.RES_BUS,
+                "TIMEOUT": am.RES_TIMEOUT, "ABORTED": am.RES_ABORTED}
+
+
+def hex_beat(data):
+    return bytes(reversed(data)).hex().upper()
+
+
+def number(value):
+    """Register offsets may be given by name, numbers as decimal or "0x" strings."""
+    if isinstance(value, str):
+        name = "REG_" + value.upper()
+        if hasattr(am, name):
+            return getattr(am, name)
+        return int(value, 0)
+    return value
+
+
+# Job layout
+
+def build_job(index, spec):
+    fields = {k: v for k, v in spec.items()
+              if k not in ("scene", "table", "pool_table", "layout", "interrupted",
+                           "rejected")}
+    job = am.Job.from_dict(fields)
+    layout = spec.get("layout", {})
+    base = layout.get("base", JOB_REGION * (index + 1))
+    rstride = layout.get("rstride", am.CELL_BYTES)
+    dstride = layout.get("dstride", job.range * rstride)
+    if "cube_base" not in spec:
+        offset = layout.get("cube_offset", 0)
+        job.cube_base = [base + CUBE_REGION * l + offset for l in range(am.MAX_LOOKS)]
+    if "dstride" not in spec:
+        job.dstride = [dstride] * am.MAX_LOOKS
+    if "rstride" not in spec:
+        job.rstride = [rstride] * am.MAX_LOOKS
+    if "map_base" not in spec:
+        job.map_base = [base + MAP_OFFSET + MAP_REGION * l for l in range(am.MAX_LOOKS)]
+    if "rec_base" not in spec:
+        job.rec_base = base + REC_OFFSET + layout.get("rec_offset", 0)
+    if "snap_base" not in spec:
+        job.snap_base = base + SNAP_OFFSET + layout.get("snap_offset", 0)
+    if "tag" not in spec:
+        job.tag = 0x100 + index
+    if "shift" not in spec:
+        mean = spec.get("scene", {}).get("noise_mean", 1024)
+        used = max(bin(job.chmask).count("1"), 1)
+        job.shift = int(min(31, max(0, math.ceil(math.log2(TARGET_AMPLITUDE * used / mean)))))
+    return job
+
+
+# Cube synthesis
+
+def synthesize(job, scene, rng):
+    """Samples (L, D, R, 192, 2) int16 for the job's scene."""
+    looks, rows, length = job.looks, job.doppler, job.range
+    used = max(bin(job.chmask).count("1"), 1)
+    mean = scene.get("noise_mean", 1024)
+    amplitude = math.sqrt(mean * 2.0 ** job.shift / used)
+    phase = rng.uniform(0, 2 * np.pi, size=(looks, 1, 1, am.CHANNELS))
+    steer = np.exp(1j * phase)
+    gain = (rng.standard_normal((looks, rows, length, 1))
+            + 1j * rng.standard_normal((looks, rows, length, 1))) / math.sqrt(2)
+    field = amplitude * gain * steer
+
+    for target in scene.get("targets", []):
+        snr = 10.0 ** (target.get("snr_db", 20.0) / 10.0)
+        target_looks = target.get("looks", list(range(looks)))
+        angle = np.exp(1j * rng.uniform(0, 2 * np.pi, size=am.CHANNELS))
+        for look in target_looks:
+            if target.get("model", "swerling1") == "steady":
+                weight = np.exp(1j * rng.uniform(0, 2 * np.pi))
+            else:
+                weight = (rng.standard_normal() + 1j * rng.standard_normal()) / math.sqrt(2)
+            d, r = target["d"], target["r"]
+            field[look, d, r] += amplitude * math.sqrt(snr) * weight * angle
+
+    samples = np.empty((looks, rows, length, am.CHANNELS, 2), dtype=np.float64)
+    samples[..., 0] = np.rint(field.real)
+    samples[..., 1] = np.rint(field.imag)
+    samples = np.clip(samples, -32768, 32767).astype(np.int16)
+
+    for cell in scene.get("saturate", []):
+        d, r = cell[0], cell[1]
+        for look in (cell[2:] or range(looks)):
+            samples[look, d, r] = np.array([32767, -32768], dtype=np.int16)
+    for cell in scene.get("zero", []):
+        d, r = cell[0], cell[1]
+        for look in (cell[2:] or range(looks)):
+            samples[look, d, r] = 0
+    for block in scene.get("zero_rows", []):
+        look, d = block
+        samples[look, d] = 0
+    for row in scene.get("row_constant", []):
+        d, value = row[0], row[1]
+        for look in (row[2:] or range(looks)):
+            samples[look, d, :, :, 0] = value
+            samples[look, d, :, :, 1] = 0
+    for cell in scene.get("constant", []):
+        d, r, value = cell[0], cell[1], cell[2]
+        for look in (cell[3:] or range(looks)):
+            samples[look, d, r] = np.array([value, 0], dtype=np.int16)
+    return samples
+
+
+def store_cube(job, mem, samples):
+    for look in range(job.looks):
+        for d in range(job.doppler):
+            for r in range(job.range):
+                mem.write(am.cell_address(job, look, d, r),
+                          samples[look, d, r].astype("<i2").tobytes())
+
+
+# Threshold table
+
+def multiplier_entries(job, spec, pooled, scene):
+    key = "pool_table" if pooled else "table"
+    table_spec = spec.get(key, {})
+    pfa = table_spec.get("pfa", DEFAULT_PFA)
+    width = am.POOL_ENTRIES if pooled else am.TROW_ENTRIES
+    if "const" in table_spec:
+        code = thresholds.to_entry(table_spec["const"])
+        entries = {n: code for n in range(width)}
+    elif "code" in table_spec:
+        entries = {n: table_spec["code"] for n in range(width)}
+    else:
+        mean = scene.get("noise_mean", 1024)
+        make = thresholds.pooled_entries if pooled else thresholds.row_entries
+        entries = make(job, pfa, mean)
+    for key_n, value in table_spec.get("entries", {}).items():
+        entries[int(key_n)] = value
+    return entries
+
+
+def load_table(table, base, width, entries, owner):
+    """Entries the job reads. The rest of its row is filled later."""
+    for n, value in entries.items():
+        assert 0 <= n < width
+        if table[base + n] is not None and table[base + n] != value:
+            raise SystemExit("table entry %d written twice with different values (%s)"
+                             % (base + n, owner))
+        table[base + n] = value
+
+
+def fill_rows(table, spans):
+    """Complete every loaded row, so the start-up copy never reads an
+    unwritten entry."""
+    for base, width in spans:
+        for n in range(width):
+            if table[base + n] is None:
+                table[base + n] = am.TENTRY_MAX
+
+
+# Script
+
+class Script:
+    def __init__(self):
+        self.lines = []
+
+    def add(self, text):
+        self.lines.append(text)
+
+    def write(self, addr, value):
+        self.add("W %04X %08X" % (addr, value & 0xFFFFFFFF))
+
+    def write_error(self, addr, value):
+        self.add("WE %04X %08X" % (addr, value & 0xFFFFFFFF))
+
+    def read(self, addr, value, mask=0xFFFFFFFF):
+        self.add("R %04X %08X %08X" % (addr, value & mask, mask))
+
+    def poll(self, addr, value, mask, timeout):
+        self.add("POLL %04X %08X %08X %d" % (addr, value, mask, timeout))
+
+
+def job_cycles(job, cfg, detections):
+    """Generous bound on the cycles a job takes, for POLL time-outs."""
+    latency = cfg.get("rd_lat", 200)
+    stall = max(cfg.get(k, 0) for k in ("r_stall", "w_stall", "ar_stall",
+                                        "aw_stall", "b_stall"))
+    beats = job.range * job.doppler * job.looks * am.CELL_BEATS
+    base = beats * 2 + job.doppler * job.looks * (latency + 100)
+    base += detections * job.looks * (2 * latency + 200) + 40000
+    return int(base * 100 / max(100 - stall, 10)) * 2
+
+
+# Case file keys: name, description, category (normal, error, throughput or
+# estimators, so a runner can list them apart), seed, cfg (memory-model settings),
+# optional max_range and max_doppler (the build the case needs), jobs and steps.
+#
+# A job holds any Job field plus:
+#   scene        noise_mean (map LSBs), targets [{d, r, snr_db, looks, model}],
+#                saturate [[d, r, looks...]], zero [[d, r, looks...]],
+#                zero_rows [[look, d]], row_constant [[d, I, looks...]],
+#                constant [[d, r, I, looks...]]
+#   table        {"pfa": p} (default 1e-4), {"const": T} or {"code": entry},
+#                plus "entries" overrides; pool_table the same for the pooled region
+#   layout       base, rstride, dstride, cube_offset, rec_offset, snap_offset
+#   interrupted  the job may stop anywhere (error, abort, reset): its outputs
+#                are preloaded into memory, so a write may happen or not
+#   rejected     pushed but never run, so the model skips it
+# Without steps every job is pushed and its result checked in turn.
+class Case:
+    def __init__(self, spec):
+        self.spec = spec
+        self.name = spec["name"]
+        self.cfg = dict(spec.get("cfg", {}))
+        self.rng = np.random.default_rng(spec.get("seed", 1))
+        self.mem = am.Memory()
+        self.table = [None] * am.TABLE_ENTRIES
+        self.jobs = [build_job(i, j) for i, j in enumerate(spec["jobs"])]
+        self.results = []
+        self.expect = {}
+        self.records = {}
+        self.prefill = {}
+        self.script = Script()
+
+    def prepare(self):
+        spans = []
+        for index, (job, spec) in enumerate(zip(self.jobs, self.spec["jobs"])):
+            scene = spec.get("scene", {})
+            if not self.config_errors(job) and not spec.get("rejected"):
+                store_cube(job, self.mem, synthesize(job, scene, self.rng))
+                rows = multiplier_entries(job, spec, False, scene)
+                load_table(self.table, job.trow * am.TROW_ENTRIES,
+                           am.TROW_ENTRIES, rows, "job %d" % index)
+                spans.append((job.trow * am.TROW_ENTRIES, am.TROW_ENTRIES))
+                if job.pooled:
+                    pool = multiplier_entries(job, spec, True, scene)
+                    load_table(self.table, job.pregion * am.POOL_ENTRIES,
+                               am.POOL_ENTRIES, pool, "job %d pooled" % index)
+                    spans.append((job.pregion * am.POOL_ENTRIES, am.POOL_ENTRIES))
+        fill_rows(self.table, spans)
+        for index, (job, spec) in enumerate(zip(self.jobs, self.spec["jobs"])):
+            if spec.get("rejected"):
+                # Pushed but never run (refused push or emptied by an abort)
+                self.results.append(None)
+                continue
+            result = am.run_job(job, self.mem, self.table,
+                                self.spec.get("max_range", am.MAX_RANGE),
+                                self.spec.get("max_doppler", am.MAX_DOPPLER))
+            self.results.append(result)
+            for addr, (data, mask) in result.writes.items():
+                self.claim(addr, index)
+                self.expect[addr] = (data, mask)
+                if spec.get("interrupted"):
+                    self.prefill[addr] = data
+            for addr, image in result.records.items():
+                self.claim(addr, index)
+                self.records[addr] = image
+                if spec.get("interrupted"):
+                    self.prefill[addr] = image
+
+    def config_errors(self, job):
+        return am.config_errors(job, self.spec.get("max_range", am.MAX_RANGE),
+                                self.spec.get("max_doppler", am.MAX_DOPPLER))
+
+    def claim(self, addr, index):
+        if addr in self.expect or addr in self.records:
+            raise SystemExit("%s: job %d writes beat %010X that another write owns"
+                             % (self.name, index, addr))
+        if addr in self.mem.beats:
+            raise SystemExit("%s: job %d writes beat %010X inside a cube"
+                             % (self.name, index, addr))
+
+    # Steps
+
+    def default_steps(self):
+        steps = [{"op": "tables"}]
+        for index in range(len(self.jobs)):
+            steps += [{"op": "push", "job": index}, {"op": "result", "job": index}]
+        return steps
+
+    def run_steps(self):
+        s = self.script
+        s.add("# %s" % self.name)
+        for key in sorted(self.cfg):
+            s.add("CFG %s %d" % (key, self.cfg[key]))
+        s.read(am.REG_ID, am.ID_VALUE)
+        s.write(am.REG_IRQ_EN, am.IRQ_JOB_END | am.IRQ_ERROR | am.IRQ_TIMEOUT)
+        for step in self.spec.get("steps", self.default_steps()):
+            getattr(self, "step_" + step["op"])(step)
+        s.add("CHECK")
+
+    def step_tables(self, step):
+        s = self.script
+        address = None
+        for entry in range(am.TABLE_ENTRIES):
+            value = self.table[entry]
+            if value is None:
+                address = None
+                continue
+            if address != entry:
+                s.write(am.REG_TABLE_ADDR, entry)
+            s.write(am.REG_TABLE_DATA, value)
+            address = entry + 1
+
+    def stage(self, job):
+        for addr, value in job.register_writes():
+            self.script.write(addr, value)
+
+    def step_push(self, step):
+        job = self.jobs[step["job"]]
+        self.script.add("MARK push job %d" % step["job"])
+        self.stage(job)
+        self.script.write(am.REG_CTRL, am.CTRL_PUSH)
+
+    def step_push_full(self, step):
+        self.script.add("MARK push to a full queue")
+        self.stage(self.jobs[step["job"]])
+        self.script.write_error(am.REG_CTRL, am.CTRL_PUSH)
+
+    def step_result(self, step):
+        s = self.script
+        index = step["job"]
+        job = self.jobs[index]
+        result = self.results[index]
+        status = STATUS_NAMES[step.get("status", "DONE" if not result.cfg_err else "CONFIG")]
+        timeout = step.get("timeout", job_cycles(job, self.cfg, len(result.detections)))
+        s.add("MARK result of job %d" % index)
+        s.poll(am.REG_RESULT_STATUS, am.RESULT_VALID, am.RESULT_VALID, timeout)
+        s.read(am.REG_RESULT_TAG, job.tag)
+        if status == am.RES_DONE:
+            s.read(am.REG_RESULT_STATUS, result.status_word)
+            s.read(am.REG_RESULT_RECORDS, result.record_count)
+            s.read(am.REG_RESULT_SAT, result.sat_count)
+        else:
+            s.read(am.REG_RESULT_STATUS, am.RESULT_VALID | status, 0x800000FF)
+        if status == am.RES_CONFIG:
+            s.read(am.REG_RESULT_RECORDS, 0)
+            s.read(am.REG_CFG_ERR, result.cfg_err)
+        if step.get("pop", True):
+            s.write(am.REG_CTRL, am.CTRL_POP)
+
+    def step_pop(self, step):
+        self.script.write(am.REG_CTRL, am.CTRL_POP)
+
+    def step_read(self, step):
+        self.script.read(number(step["addr"]), number(step["value"]),
+                         number(step.get("mask", 0xFFFFFFFF)))
+
+    def step_read_error(self, step):
+        self.script.add("RE %04X" % number(step["addr"]))
+
+    def step_write(self, step):
+        self.script.write(number(step["addr"]), number(step["value"]))
+
+    def step_poll(self, step):
+        self.script.poll(number(step["addr"]), number(step["value"]),
+                         number(step.get("mask", 0xFFFFFFFF)), step.get("timeout", 200000))
+
+    def step_raw(self, step):
+        self.script.add(step["line"])
+
+    def step_delay(self, step):
+        self.script.add("DELAY %d" % step["cycles"])
+
+    def step_abort(self, step):
+        self.script.add("MARK abort")
+        self.script.write(am.REG_CTRL, am.CTRL_ABORT)
+
+    def step_resume(self, step):
+        self.script.write(am.REG_CTRL, am.CTRL_RESUME)
+
+    def step_reset(self, step):
+        self.script.add("MARK reset")
+        self.script.add("RESET %d" % step.get("cycles", 10))
+
+    def step_watchdog(self, step):
+        self.script.write(am.REG_WATCHDOG, step["cycles"])
+
+    def step_holdb(self, step):
+        self.script.add("HOLDB %d" % step["count"])
+
+    def step_releaseb(self, step):
+        self.script.add("RELEASEB")
+
+    def step_waitirq(self, step):
+        self.script.add("WAITIRQ %d %d" % (step.get("level", 1), step.get("timeout", 2000000)))
+
+    def step_timer(self, step):
+        self.script.add("TIMER")
+
+    def step_rate(self, step):
+        job = self.jobs[step["job"]]
+        samples = job.range * job.doppler * job.looks * am.CHANNELS
+        self.script.add("RATE %s %d %d" % (step.get("name", self.name), samples,
+                                           step.get("min_milli", 0)))
+
+    def step_check(self, step):
+        self.script.add("CHECK")
+
+    def step_err(self, step):
+        """Error responses on every burst of one look row of a job's cube."""
+        job = self.jobs[step["job"]]
+        look = step.get("look", 0)
+        fill = step.get("fill", 1)
+        d = (job.doppler - job.doppler_reach + fill) % job.doppler
+        cells = [am.cell_address(job, look, d, r) for r in range(job.range)]
+        low, high = min(cells), max(cells) + am.CELL_BYTES - 1
+        self.script.add("ERR %s %010X %010X %d %d" % (
+            step.get("channel", "R"), low, high, step.get("resp", 2), step.get("count", 0)))
+
+    def step_err_info(self, step):
+        """Check the captured error of the ERR step's row."""
+        job = self.jobs[step["job"]]
+        look = step.get("look", 0)
+        fill = step.get("fill", 1)
+        d = (job.doppler - job.doppler_reach + fill) % job.doppler
+        addr = am.cell_address(job, look, d, 0)
+        resp = step.get("resp", 2)
+        source = step.get("source", 0)
+        self.script.read(am.REG_ERR_INFO, 1 | resp << 1 | source << 4, 0x37)
+        self.script.read(am.REG_ERR_ADDR_LO, addr & 0xFFFFFFFF)
+        self.script.read(am.REG_ERR_ADDR_HI, addr >> 32, 0xFF)
+
+    # Output
+
+    def write_files(self, outdir):
+        os.makedirs(outdir, exist_ok=True)
+        image = dict(self.mem.beats)
+        image.update(self.prefill)
+        with open(os.path.join(outdir, "mem.hex"), "w") as out:
+            for addr in sorted(image):
+                out.write("%010X %s\n" % (addr, hex_beat(image[addr])))
+        with open(os.path.join(outdir, "apb.txt"), "w") as out:
+            out.write("\n".join(self.script.lines) + "\n")
+        with open(os.path.join(outdir, "expect.txt"), "w") as out:
+            for addr in sorted(self.expect):
+                data, mask = self.expect[addr]
+                out.write("M %010X %s %s\n" % (addr, hex_beat(data), hex_beat(mask)))
+            for addr in sorted(self.records):
+                out.write("REC %010X %s\n" % (addr, hex_beat(self.records[addr])))
+
+    def summary(self):
+        lines = []
+        for index, (job, result) in enumerate(zip(self.jobs, self.results)):
+            if result is None:
+                lines.append("%s job %d: never runs" % (self.name, index))
+                continue
+            lines.append("%s job %d: status %d cfg_err %03X records %d overflow %d sat %d"
+                         % (self.name, index, result.status, result.cfg_err,
+                            result.record_count, result.overflow, result.sat_count))
+        return "\n".join(lines)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("case")
+    parser.add_argument("outdir")
+    parser.add_argument("--quiet", action="store_true")
+    args = parser.parse_args()
+    with open(args.case) as handle:
+        spec = json.load(handle)
+    case = Case(spec)
+    case.prepare()
+    case.run_steps()
+    case.write_files(args.outdir)
+    if not args.quiet:
+        print(case.summary())
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,26 @@
+# Reference model: unit tests, target measurements and case generation
+
+MODEL_DIR := dv/model
+MODEL_CASES := $(sort $(wildcard dv/tests/cases/*.json))
+MODEL_CASE_DIR ?= $(BUILD_DIR)/cases
+
+MODEL_TESTS += model-test targets
+
+.PHONY: model-test targets model-cases
+model-test:
+	$(PYTHON) -m pytest -q $(MODEL_DIR)/test_model.py
+
+targets:
+	$(PYTHON) $(MODEL_DIR)/targets.py
+
+# Every case file must produce its three files (the top-level runs also do this)
+model-cases:
+	@test -n "$(MODEL_CASES)" || { echo "no case files found"; exit 1; }
+	@for case in $(MODEL_CASES); do \
+	  name=$$(basename $$case .json); \
+	  $(PYTHON) $(MODEL_DIR)/gen_case.py --quiet $$case $(MODEL_CASE_DIR)/$$name || exit 1; \
+	  for file in mem.hex apb.txt expect.txt; do \
+	    test -s $(MODEL_CASE_DIR)/$$name/$$file || { echo "$$name: $$file missing"; exit 1; }; \
+	  done; \
+	  echo "$$name: generated"; \
+	done

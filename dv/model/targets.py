@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Detection targets measured on the reference model's integer decision path."""
+
+import math
+import os
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import anm_model as am  # noqa: E402
+import thresholds  # noqa: E402
+
+DESIGN_PFA = 1e-4
+NOISE_MEAN = 1 << 10
+FRACTION_BITS = 8
+ROW_CELLS = 512
+TOTAL_CELLS = 10_000_000
+CHUNK_ROWS = 1000
+PFA_TOLERANCE = 0.10
+PD_TOLERANCE = 0.02
+PD_TRIALS = 200_000
+SNR_DB = (5.0, 10.0, 13.0, 16.0, 20.0)
+
+
+def map_words(rng, shape, mean):
+    """Exponential cells of the given mean in map LSBs, rounded as the
+    integrator rounds (half to even) from a fixed-point power."""
+    power = rng.exponential(mean * (1 << FRACTION_BITS), size=shape)
+    return am.round_half_even_shift(np.floor(power).astype(np.int64), FRACTION_BITS)
+
+
+def table_for(job, pfa):
+    entries = thresholds.row_entries(job, pfa, NOISE_MEAN)
+    table = [None] * am.TABLE_ENTRIES
+    for n in range(am.TROW_ENTRIES):
+        table[n] = entries.get(n, am.TENTRY_MAX)
+    return table
+
+
+def false_alarm_rates(rng):
+    """Rate of declared cells for CA, GO, SO and OS on homogeneous rows."""
+    jobs = {
+        "CA": am.Job(est=am.EST_CA, range=ROW_CELLS, tr=8, gr=1, td=0, gd=0),
+        "GO": am.Job(est=am.EST_GO, range=ROW_CELLS, tr=8, gr=1, td=0, gd=0),
+        "SO": am.Job(est=am.EST_SO, range=ROW_CELLS, tr=8, gr=1, td=0, gd=0),
+        "OS": am.Job(est=am.EST_OS, range=ROW_CELLS, tr=8, gr=1, td=0, gd=0, osk=12),
+    }
+    tables = {name: table_for(job, DESIGN_PFA) for name, job in jobs.items()}
+    counts = dict.fromkeys(jobs, 0)
+    rows_total = -(-TOTAL_CELLS // ROW_CELLS)
+    done = 0
+    while done < rows_total:
+        rows = min(CHUNK_ROWS, rows_total - done)
+        power = map_words(rng, (rows, ROW_CELLS), NOISE_MEAN)
+        sums = am.window_sums(power, 8, 1, 0, 0, am.WORD_MAX)
+        for name, job in jobs.items():
+            z, m, n = am.estimate(job, sums, power)
+            multiplier = am.table_lookup(tables[name], 0, n)
+            decided = am.test_decision(power, m, am.cut_scale(job.est), multiplier, z)
+            counts[name] += int(decided.sum())
+        done += rows
+    cells = rows_total * ROW_CELLS
+    return {name: counts[name] / cells for name in jobs}, cells
+
+
+def interior_trials(rng, trials, snr, looks):
+    """Maps (looks, trials, 17): 16 noise cells around a Swerling 1 CUT at 8."""
+    maps = map_words(rng, (looks, trials, 17), NOISE_MEAN)
+    maps[:, :, 8] = map_words(rng, (looks, trials), NOISE_MEAN * (1.0 + snr))
+    return maps
+
+
+def detection_probability(rng, snr_db, looks, fuse_k, pfa_look):
+    """Measured fused detection probability of an interior CUT, and the closed
+    form [1 + T/(1+S)]^-N with T on the window sum (Adaptive Cell-Averaging CFAR
+    Radar Signal Detection, section 2.3), raised to the look count for the AND
+    rule's product form (section 4.2-1)."""
+    job = am.Job(est=am.EST_CA, looks=looks, fuse_k=fuse_k, range=17,
+                 doppler=PD_TRIALS, tr=8, gr=0, td=0, gd=0)
+    table = table_for(job, pfa_look)
+    snr = 10.0 ** (snr_db / 10.0)
+    maps = interior_trials(rng, PD_TRIALS, snr, looks)
+    decisions = am.decide(job, maps, table)
+    measured = float(decisions.fused[:, 8].mean())
+    report_t = table[16] / 65536.0 / 16.0
+    single = (1.0 + report_t / (1.0 + snr)) ** -16
+    return measured, single ** looks if fuse_k == looks else None
+
+
+def main():
+    start = time.time()
+    rng = np.random.default_rng(20240)
+    passed = failed = 0
+
+    def verdict(ok, text):
+        nonlocal passed, failed
+        print("%s %s" % ("PASS" if ok else "FAIL", text))
+        if ok:
+            passed += 1
+        else:
+            failed += 1
+
+    rates, cells = false_alarm_rates(rng)
+    for name, rate in rates.items():
+        error = rate / DESIGN_PFA - 1.0
+        verdict(abs(error) <= PFA_TOLERANCE,
+                "pfa %-2s N=16 %d cells: %.4e (design %.0e, %+.1f%%, limit 10%%)"
+                % (name, cells, rate, DESIGN_PFA, 100 * error))
+
+    for snr_db in SNR_DB:
+        measured, expected = detection_probability(rng, snr_db, 1, 1, DESIGN_PFA)
+        verdict(abs(measured - expected) <= PD_TOLERANCE,
+                "pd CA N=16 SNR %4.1f dB: %.4f (closed form %.4f, limit 0.02)"
+                % (snr_db, measured, expected))
+
+    look_pfa = math.sqrt(DESIGN_PFA)
+    for snr_db in SNR_DB:
+        measured, expected = detection_probability(rng, snr_db, 2, 2, look_pfa)
+        verdict(abs(measured - expected) <= PD_TOLERANCE,
+                "pd AND two looks N=16 SNR %4.1f dB: %.4f (product form %.4f, limit 0.02)"
+                % (snr_db, measured, expected))
+
+    print("elapsed %.1f s" % (time.time() - start))
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

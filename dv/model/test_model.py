@@ -1,0 +1,494 @@
+"""Unit tests of the reference model on small cases worked by hand."""
+
+import math
+import os
+import sys
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import anm_model as am  # noqa: E402
+import thresholds as th  # noqa: E402
+
+
+def job_with(**fields):
+    return am.Job.from_dict(fields)
+
+
+# Integration
+
+def channels(values):
+    """Samples (192, 2) with I = values[c] on the first channels, Q = 0."""
+    samples = np.zeros((am.CHANNELS, 2), dtype=np.int16)
+    samples[:len(values), 0] = values
+    return samples
+
+
+@pytest.mark.parametrize("values, shift, expected", [
+    ([2, 1, 1], 2, 2),      # S = 6, 1.5 goes to 2
+    ([3, 1], 2, 2),         # S = 10, 2.5 goes to 2
+    ([3, 2, 1], 2, 4),      # S = 14, 3.5 goes to 4
+    ([2, 1, 1, 1], 2, 2),   # S = 7, 1.75
+    ([2, 1], 2, 1),         # S = 5, 1.25
+    ([3, 4], 0, 25),
+    ([3, 4], 1, 12),        # 12.5 goes to 12
+    ([3, 4, 2], 1, 14),     # 14.5 goes to 14
+    ([3, 4, 2, 1], 1, 15),  # 15
+    ([4, 1], 1, 8),         # 8.5 goes to 8
+    ([4, 1, 1, 1], 1, 10),  # 9.5 goes to 10
+])
+def test_rounding(values, shift, expected):
+    word, saturated = am.integrate_samples(channels(values), (1 << 192) - 1, shift)
+    assert int(word) == expected
+    assert not saturated
+
+
+def test_iq_both_halves_and_mask():
+    samples = np.zeros((am.CHANNELS, 2), dtype=np.int16)
+    samples[0] = (3, -4)     # 25
+    samples[5] = (-1, 2)     # 5, masked off below
+    samples[191] = (10, 0)   # 100
+    full = (1 << 192) - 1
+    assert int(am.integrate_samples(samples, full, 0)[0]) == 130
+    assert int(am.integrate_samples(samples, full & ~(1 << 5), 0)[0]) == 125
+    assert int(am.integrate_samples(samples, 1 << 191, 0)[0]) == 100
+
+
+def test_saturation_counts_once_per_word():
+    samples = np.zeros((2, am.CHANNELS, 2), dtype=np.int16)
+    samples[0, :, 0] = 32767
+    samples[0, :, 1] = -32768
+    samples[1, 0] = (100, 0)
+    words, saturated = am.integrate_samples(samples, (1 << 192) - 1, 0)
+    assert int(words[0]) == 2**32 - 1
+    assert int(words[1]) == 10000
+    assert list(saturated) == [True, False]
+
+
+def test_rounding_of_wide_sums():
+    # 32767^2 + 32768^2 = 2147418113, times 192 channels = 412304277696.
+    # Divided by 2^7 that is 3221127169.5, which ties to the even 3221127170.
+    samples = np.zeros((am.CHANNELS, 2), dtype=np.int16)
+    samples[:, 0] = 32767
+    samples[:, 1] = -32768
+    word, saturated = am.integrate_samples(samples, (1 << 192) - 1, 7)
+    assert int(word) == 3221127170
+    assert not saturated
+    # with shift 6 it is 6442254339 > 2^32-1
+    word, saturated = am.integrate_samples(samples, (1 << 192) - 1, 6)
+    assert int(word) == 2**32 - 1 and saturated
+
+
+# Window
+
+def ramp_map(rows, length):
+    """P[d][r] = 100*d + r + 1."""
+    return np.array([[100 * d + r + 1 for r in range(length)] for d in range(rows)],
+                    dtype=np.int64)
+
+
+def test_edge_window_counts():
+    # R = 64, D = 16, Tr = 8, Gr = 2, Td = 2, Gd = 1, CUT (5, 3)
+    sums = am.window_sums(ramp_map(16, 64), 8, 2, 2, 1, am.WORD_MAX)
+    assert int(sums["nU"][5, 3]) == 1
+    assert int(sums["nV"][5, 3]) == 8
+    assert int(sums["U"][5, 3]) == 501
+    assert int(sums["V"][5, 3]) == 8 * 501 + (6 + 7 + 8 + 9 + 10 + 11 + 12 + 13)
+    assert int(sums["A"][5, 3]) == 204 + 304
+    assert int(sums["B"][5, 3]) == 704 + 804
+    job = job_with(est=am.EST_CA, tr=8, gr=2, td=2, gd=1, range=64, doppler=16)
+    z, m, n = am.estimate(job, sums, ramp_map(16, 64))
+    assert int(m[5, 3]) == 13 and int(n[5, 3]) == 13
+    job.est = am.EST_WCA
+    assert int(am.estimate(job, sums)[2][5, 3]) == 64 + 3 - 10
+
+
+def test_right_edge_and_interior():
+    sums = am.window_sums(ramp_map(16, 64), 8, 2, 2, 1, am.WORD_MAX)
+    # r = 60: lagging arm 63..70 keeps cell 63 only
+    assert int(sums["nV"][0, 60]) == 1 and int(sums["nU"][0, 60]) == 8
+    assert int(sums["V"][0, 60]) == 64
+    # interior
+    assert int(sums["nU"][7, 30]) == 8 and int(sums["nV"][7, 30]) == 8
+
+
+def test_doppler_wrap():
+    sums = am.window_sums(ramp_map(16, 64), 8, 2, 2, 1, am.WORD_MAX)
+    # CUT (0, 20): arm A rows 13, 14, arm B rows 2, 3 of column 20
+    assert int(sums["A"][0, 20]) == 1321 + 1421
+    assert int(sums["B"][0, 20]) == 221 + 321
+
+
+def test_censored_sums():
+    power = np.array([[5, 1, 2, 100, 7, 3, 9]], dtype=np.int64)
+    sums = am.window_sums(power, 2, 0, 0, 0, 6)
+    assert int(sums["UC"][0, 3]) == 3 and int(sums["nUC"][0, 3]) == 2
+    assert int(sums["VC"][0, 3]) == 3 and int(sums["nVC"][0, 3]) == 1
+
+
+# k'
+
+@pytest.mark.parametrize("k, n, tr, expected", [
+    (12, 9, 8, 7), (12, 16, 8, 12), (1, 1, 32, 1), (64, 64, 32, 64), (5, 7, 4, 5),
+    (3, 4, 2, 3), (1, 8, 8, 1), (16, 9, 8, 9),
+])
+def test_os_rank(k, n, tr, expected):
+    assert int(am.os_rank(k, n, tr)) == expected
+
+
+# Estimators on a seven-cell row, Tr = 2, Gr = 0, Td = 0
+
+ROW = np.array([[5, 1, 2, 100, 7, 3, 9]], dtype=np.int64)
+
+
+def tiny(est, **extra):
+    job = job_with(est=est, tr=2, gr=0, td=0, gd=0, range=7, doppler=1, **extra)
+    sums = am.window_sums(ROW, 2, 0, 0, 0, job.censor)
+    z, m, n = am.estimate(job, sums, ROW)
+    return [(int(z[0, r]), int(m[0, r]), int(n[0, r])) for r in range(7)]
+
+
+def test_ca():
+    assert tiny(am.EST_CA)[3] == (13, 4, 4)
+    assert tiny(am.EST_CA)[0] == (3, 2, 2)
+
+
+def test_go():
+    out = tiny(am.EST_GO)
+    assert out[3] == (10, 2, 4)    # 3*2 < 10*2, lagging half
+    assert out[0] == (3, 2, 2)     # leading half is empty
+    assert out[1] == (102, 2, 3)   # 5*2 < 102*1, lagging cells 2 and 3
+
+
+def test_so_edge_rule():
+    out = tiny(am.EST_SO)
+    assert out[3] == (3, 2, 4)
+    assert out[0] == (3, 2, 2)     # shortened leading half skipped
+    assert out[1] == (102, 2, 3)   # leading half has one cell of two, skipped
+    assert out[6] == (10, 2, 2)    # lagging arm empty
+
+
+def test_wca():
+    out = tiny(am.EST_WCA, wa=1 << 14, wb=1 << 13)
+    assert out[3] == (16384 * 3 + 8192 * 10, 4, 64)
+    assert out[1] == (16384 * 5 + 8192 * 102, 3, 64 + 1 - 2)
+
+
+def test_wca_zero_weight_at_edge():
+    # a = 1.0, b = 0: at r = 0 the leading half is empty and the lagging one unweighted
+    out = tiny(am.EST_WCA, wa=1 << 14, wb=0)
+    assert out[0][1] == 0
+    assert out[1] == (16384 * 5, 3, 63)
+
+
+def test_cc():
+    out = tiny(am.EST_CC, censor=6)
+    assert out[3] == (6, 3, 3)      # 7 is censored
+    # r = 5: leading 100, 7 both censored, lagging 9 censored
+    assert out[5] == (0, 0, 0)
+
+
+def test_os_and_cmld():
+    assert tiny(am.EST_OS, osk=3)[3] == (3, 1, 4)
+    assert tiny(am.EST_CMLD, osk=3)[3] == (6, 3, 4)
+    # r = 0: n = 2, k' = ceil(3*2/4) = 2, cells 1 and 2
+    assert tiny(am.EST_OS, osk=3)[0] == (2, 1, 2)
+    assert tiny(am.EST_CMLD, osk=3)[0] == (3, 2, 2)
+    # equal words count separately
+    power = np.array([[4, 4, 4, 50, 4, 1, 4]], dtype=np.int64)
+    job = job_with(est=am.EST_OS, tr=2, gr=0, td=0, range=7, doppler=1, osk=2)
+    z, m, n = am.estimate(job, am.window_sums(power, 2, 0, 0, 0, am.WORD_MAX), power)
+    assert int(z[0, 3]) == 4   # sorted 1, 4, 4, 4
+
+
+# Decision test
+
+def test_decision_boundary():
+    # 100*4*2^16 = 26214400, and 26214400 / 13 = 2016492.3
+    assert am.test_decision(100, 4, 16, 2016492, 13)
+    assert not am.test_decision(100, 4, 16, 2016493, 13)
+    assert not am.test_decision(100, 0, 16, 0, 0)
+    assert am.test_decision(0, 4, 16, 2**24 - 1, 0)
+
+
+def test_decision_wide_products():
+    # Pooled WCA extremes: CUT 2^34-4, m 320, T 2^24-1, Z near 2^57
+    cut = 2**34 - 4
+    z = (2**16 - 1) * 4 * 80 * (2**32 - 1)
+    left = cut * 320 * 2**30
+    right = (2**24 - 1) * z
+    assert am.test_decision(cut, 320, 30, 2**24 - 1, z) == (left >= right)
+    assert am.test_decision(np.array([cut]), np.array([320]), 30,
+                            np.array([2**24 - 1]), np.array([z]))[0] == (left >= right)
+
+
+# Local maximum
+
+def test_saturated_plateau():
+    top = 2**32 - 1
+    power = np.array([[1] * 8, [1, 1, top, top, top, top, 1, 1], [1] * 8], dtype=np.int64)
+    fused = np.zeros(power.shape, dtype=bool)
+    fused[1, 3] = fused[1, 4] = True
+    assert am.is_reported(1, 3, power, fused, 1)
+    assert not am.is_reported(1, 4, power, fused, 1)
+    assert not am.is_reported(1, 2, power, fused, 1)
+    assert am.is_reported(1, 4, power, fused, 0)
+
+
+def test_one_row_ignores_itself():
+    power = np.array([[1, 5, 2]], dtype=np.int64)
+    fused = np.array([[False, True, False]])
+    assert am.is_reported(0, 1, power, fused, 1)
+    assert am.neighbours(0, 1, 1, 3) == [(0, 0), (0, 2)]
+
+
+def test_two_rows_equal_cells():
+    power = np.full((2, 8), 1, dtype=np.int64)
+    power[0, 4] = power[1, 4] = 9
+    fused = np.zeros(power.shape, dtype=bool)
+    fused[0, 4] = fused[1, 4] = True
+    assert am.is_reported(0, 4, power, fused, 1)
+    assert not am.is_reported(1, 4, power, fused, 1)
+    assert len(am.neighbours(0, 4, 2, 8)) == 5
+
+
+def test_wrapped_row_order():
+    power = np.full((4, 6), 1, dtype=np.int64)
+    power[0, 2] = power[3, 2] = 7
+    fused = np.zeros(power.shape, dtype=bool)
+    fused[0, 2] = fused[3, 2] = True
+    # row 3 follows row 0 in scan order although it is row 0's d-1 neighbour
+    assert am.is_reported(0, 2, power, fused, 1)
+    assert not am.is_reported(3, 2, power, fused, 1)
+
+
+def test_greater_neighbour_suppresses_even_if_not_declared():
+    power = np.full((3, 5), 1, dtype=np.int64)
+    power[1, 2] = 9
+    power[2, 3] = 10
+    fused = np.zeros(power.shape, dtype=bool)
+    fused[1, 2] = True
+    assert not am.is_reported(1, 2, power, fused, 1)
+
+
+# Offsets and SNR
+
+def test_offsets():
+    assert am.parabolic_offset(1, 3, 2) == 683      # delta = 1/6
+    assert am.parabolic_offset(2, 2, 1) == -2048    # delta = -1/2
+    assert am.parabolic_offset(3, 2, 1) == 0        # centre below a neighbour
+    assert am.parabolic_offset(1, 1, 1) == 0        # no curvature
+
+
+def test_snr_zero_cases():
+    assert am.snr_code(0, 1, 0, 16) == (0x8000, 1, 1)
+    assert am.snr_code(0, 1, 5, 16) == (0x8000, 1, 0)
+    assert am.snr_code(5, 1, 0, 16) == (0x7FFF, 0, 1)
+
+
+def test_snr_values():
+    assert am.snr_code(100, 1, 100, 10) == (2560, 0, 0)     # 10 dB
+    assert am.snr_code(3, 2, 6, 16) == (1541, 0, 0)         # ratio 4, 6.0206 dB
+    assert am.snr_code(1, 1, 100, 1) == ((-5120) & 0xFFFF, 0, 0)
+
+
+# Config checks
+
+def test_config_good_job():
+    job = job_with(looks=2, range=40, doppler=8, tr=8, gr=1, td=1, fuse_k=2,
+                   cube_base=[0, 4096], dstride=[30720, 30720], map_base=[0x100000, 0x200000])
+    assert am.config_errors(job) == 0
+
+
+@pytest.mark.parametrize("fields, bits", [
+    (dict(looks=0, fuse_k=1), (1 << am.CFGERR_LOOKS) | (1 << am.CFGERR_FUSE)),
+    (dict(looks=5, fuse_k=1), 1 << am.CFGERR_LOOKS),
+    (dict(range=513), 1 << am.CFGERR_RANGE),
+    (dict(doppler=0), (1 << am.CFGERR_DOPPLER) | (1 << am.CFGERR_DSPAN)),
+    (dict(tr=33, range=100), 1 << am.CFGERR_WINDOW),
+    (dict(gr=5), 1 << am.CFGERR_WINDOW),
+    (dict(td=9, doppler=32), 1 << am.CFGERR_WINDOW),
+    (dict(range=18), 1 << am.CFGERR_RSPAN),      # 2*(8+1)+1 = 19
+    (dict(td=2, gd=2), 1 << am.CFGERR_DSPAN),      # 9 > 8
+    (dict(est=7), 1 << am.CFGERR_EST),
+    (dict(fuse_k=2), 1 << am.CFGERR_FUSE),
+    (dict(fuse_k=0, pooled=1), 0),
+    (dict(est=am.EST_OS, osk=17), 1 << am.CFGERR_OSK),
+    (dict(est=am.EST_CMLD, osk=0), 1 << am.CFGERR_OSK),
+    (dict(cap=4097), 1 << am.CFGERR_CAP),
+    (dict(snap_base=16), 1 << am.CFGERR_ALIGN),
+    (dict(rstride=[512, 768, 768, 768]), 1 << am.CFGERR_STRIDE),
+    (dict(rstride=[768, 100, 100, 100]), 0),       # unused looks are not checked
+])
+def test_config_errors(fields, bits):
+    base = dict(looks=1, range=40, doppler=8, tr=8, gr=1, td=1, gd=0, fuse_k=1,
+                dstride=[30720] * 4)
+    base.update(fields)
+    assert am.config_errors(job_with(**base)) == bits
+
+
+# Whole job on a five-cell map
+
+def test_small_job_end_to_end():
+    job = job_with(looks=1, est=am.EST_CA, range=5, doppler=1, tr=1, gr=0, td=0, gd=0,
+                   shift=0, chmask=1, cap=4, cube_base=[0x1000], dstride=[3840],
+                   map_base=[0x10000], rec_base=0x20000, snap_base=0x30000, tag=5)
+    mem = am.Memory()
+    for r, value in enumerate([1, 1, 4, 1, 1]):
+        cell = np.zeros((am.CHANNELS, 2), dtype="<i2")
+        cell[0, 0] = value
+        cell[1, 1] = 7   # channel 1 is masked off
+        mem.write(0x1000 + 768 * r, cell.tobytes())
+    table = [None] * am.TABLE_ENTRIES
+    for n in range(128):
+        table[n] = 8 << 16
+    result = am.run_job(job, mem, table)
+
+    assert result.status == am.RES_DONE and result.record_count == 1
+    assert result.overflow == 0 and result.sat_count == 0
+    data, mask = result.writes[0x10000]
+    assert data[:20] == bytes([1, 0, 0, 0, 1, 0, 0, 0, 16, 0, 0, 0, 1, 0, 0, 0, 1, 0, 0, 0])
+    assert mask == b"\xff" * 20 + b"\x00" * 12
+    record = result.records[0x20000]
+    words = [int.from_bytes(record[4 * k:4 * k + 4], "little") for k in range(8)]
+    # 10*log10(16) = 12.0412 dB, 256 * 12.0412 = 3082.5, rounds to 3083
+    assert words == [2, 3083 | 1 << 16 | 1 << 20, 0, 16, 16, 0, 0, 0]
+    snap = b"".join(result.writes[0x30000 + 32 * b][0] for b in range(24))
+    assert snap == mem.read(0x1000 + 768 * 2, 768)
+
+
+def test_cap_and_overflow():
+    job = job_with(looks=1, est=am.EST_CA, range=5, doppler=1, tr=1, gr=0, td=0,
+                   shift=0, chmask=1, cap=1, filter=0, cube_base=[0], dstride=[3840],
+                   map_base=[0x10000], rec_base=0x20000, snap_base=0x30000)
+    mem = am.Memory()
+    for r in range(5):
+        cell = np.zeros((am.CHANNELS, 2), dtype="<i2")
+        mem.write(768 * r, cell.tobytes())
+    table = [0] * am.TABLE_ENTRIES
+    result = am.run_job(job, mem, table)
+    # every zero cell is declared (0 >= 0), the cap keeps the first
+    assert result.record_count == 1 and result.overflow == 1
+    assert list(result.records) == [0x20000]
+
+
+# Threshold closed forms against independent forms
+
+def test_ca_threshold():
+    # (1 + T/16)^-16 = 1e-4  gives  T = 16 * (1e-4^(-1/16) - 1)
+    exact = 16 * (1e-4 ** (-1 / 16) - 1)
+    entries = th.row_entries(job_with(est=am.EST_CA, range=64, tr=8, gr=1, td=0), 1e-4)
+    assert entries[16] == math.ceil(exact * 65536)
+
+
+def test_go_so_general_sums_match_equal_forms():
+    for half in (2, 5, 8):
+        for multiplier in (3.0, 10.0, 20.0):
+            for greatest in (True, False):
+                assert th.pfa_two_halves(multiplier, half, half, greatest) == \
+                    pytest.approx(th.pfa_go_so_equal(multiplier, half, greatest), rel=1e-9)
+
+
+def test_go_unequal_halves_by_simulation():
+    rng = np.random.default_rng(7)
+    first = rng.gamma(5, size=400000) / 5
+    second = rng.gamma(8, size=400000) / 8
+    simulated = np.mean(np.exp(-6.0 * np.maximum(first, second)))
+    assert th.pfa_two_halves(6.0, 5, 8, True) == pytest.approx(simulated, rel=0.02)
+
+
+def test_os_and_cmld_by_simulation():
+    rng = np.random.default_rng(8)
+    cells = np.sort(rng.exponential(size=(200000, 16)), axis=1)
+    os_sim = np.mean(np.exp(-8.0 * cells[:, 11]))
+    assert th.pfa_mix(8.0, th.os_terms(16, 12), 1) == pytest.approx(os_sim, rel=0.03)
+    cmld_sim = np.mean(np.exp(-8.0 * cells[:, :12].sum(axis=1) / 12))
+    assert th.pfa_mix(8.0, th.cmld_terms(16, 12), 12) == pytest.approx(cmld_sim, rel=0.03)
+    # the thesis form for OS, prod (n-i)/(n-i+T)
+    product = np.prod([(16 - i) / (16 - i + 8.0) for i in range(12)])
+    assert th.pfa_mix(8.0, th.os_terms(16, 12), 1) == pytest.approx(product, rel=1e-12)
+
+
+def test_pooled_ca_two_looks():
+    # CUT_p ~ Gamma(2), Z_p ~ Gamma(32): P = (1+t)^-32 (1 + 32 t/(1+t)), t = T/32
+    t = 10.0 / 32
+    closed = (1 + t) ** -32 * (1 + 32 * t / (1 + t))
+    assert th.pfa_mix(10.0, [(1.0, 32)], 32, 2) == pytest.approx(closed, rel=1e-12)
+
+
+def test_censored_without_clip_is_ca():
+    assert th.pfa_censored(12.0, 16, math.inf) == pytest.approx(th.pfa_ca(12.0, 16), rel=1e-12)
+    rng = np.random.default_rng(9)
+    # survivors truncated at 2.0: draw by inverse transform
+    u = rng.uniform(size=(300000, 8))
+    cells = -np.log1p(-u * (1 - math.exp(-2.0)))
+    simulated = np.mean(np.exp(-9.0 * cells.mean(axis=1)))
+    assert th.pfa_censored(9.0, 8, 2.0) == pytest.approx(simulated, rel=0.02)
+
+
+# Whole maps against a cell-by-cell implementation written from the rules
+
+def naive_cell(power, d, r, job):
+    rows, length = power.shape
+    lead = [int(power[d, c]) for c in range(r - job.gr - job.tr, r - job.gr) if 0 <= c < length]
+    lag = [int(power[d, c]) for c in range(r + job.gr + 1, r + job.gr + job.tr + 1) if c < length]
+    arm_a = [int(power[(d - job.gd - k) % rows, r]) for k in range(1, job.td + 1)]
+    arm_b = [int(power[(d + job.gd + k) % rows, r]) for k in range(1, job.td + 1)]
+    n1, n2 = len(lead) + job.td, len(lag) + job.td
+    h1, h2 = sum(lead) + sum(arm_a), sum(lag) + sum(arm_b)
+    est = job.est
+    if est == am.EST_CA:
+        return h1 + h2, n1 + n2, n1 + n2
+    if est in (am.EST_GO, am.EST_SO):
+        ok1, ok2 = n1 > 0, n2 > 0
+        if est == am.EST_SO:
+            ok1 = ok1 and len(lead) == job.tr
+            ok2 = ok2 and len(lag) == job.tr
+        if ok1 and ok2:
+            # compare means as fractions
+            first = h1 * n2 >= h2 * n1 if est == am.EST_GO else h1 * n2 <= h2 * n1
+            return (h1, n1, n1 + n2) if first else (h2, n2, n1 + n2)
+        if ok1:
+            return h1, n1, n1 + n2
+        if ok2:
+            return h2, n2, n1 + n2
+        return 0, 0, n1 + n2
+    if est == am.EST_WCA:
+        used = (job.wa and n1) or (job.wb and n2)
+        if not used:
+            return 0, 0, 64 + n1 - n2
+        return job.wa * h1 + job.wb * h2, n1 + n2, 64 + n1 - n2
+    if est == am.EST_CC:
+        kept = [v for v in lead + lag + arm_a + arm_b if v <= job.censor]
+        return sum(kept), len(kept), len(kept)
+    cells = sorted(lead + lag)
+    n = len(cells)
+    rank = -(-job.osk * n // (2 * job.tr))
+    if est == am.EST_OS:
+        return cells[rank - 1], 1, n
+    return sum(cells[:rank]), rank, n
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_estimators_against_cell_by_cell(seed):
+    rng = np.random.default_rng(seed)
+    rows = int(rng.integers(3, 9))
+    tr = int(rng.integers(1, 5))
+    gr = int(rng.integers(0, 3))
+    td = int(rng.integers(0, (rows - 1) // 2 + 1))
+    gd = int(rng.integers(0, (rows - 1) // 2 - td + 1))
+    length = 2 * (tr + gr) + 1 + int(rng.integers(0, 6))
+    power = rng.integers(0, 50, size=(rows, length)).astype(np.int64)
+    power[rng.random(power.shape) < 0.1] = 2**32 - 1
+    for est in range(7):
+        job = job_with(est=est, range=length, doppler=rows, tr=tr, gr=gr, td=td, gd=gd,
+                       censor=30, osk=int(rng.integers(1, 2 * tr + 1)),
+                       wa=int(rng.integers(0, 3)) * 8192, wb=int(rng.integers(0, 3)) * 8192)
+        sums = am.window_sums(power, tr, gr, td, gd, job.censor)
+        z, m, n = am.estimate(job, sums, power)
+        for d in range(rows):
+            for r in range(length):
+                want = naive_cell(power, d, r, job)
+                assert (int(z[d, r]), int(m[d, r]), int(n[d, r])) == want, (est, d, r)
