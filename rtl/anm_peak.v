@@ -1,0 +1,310 @@
+// Local-maximum filter, interpolation offsets and SNR of declared cells
+//
+// Every decided cell enters a fixed pipeline of PEAK_LATENCY cycles. The
+// fused powers arrive one column ahead of the cell, so we keep the two
+// previous columns to form the 3x3 neighbourhood, and we keep the fused
+// decisions of the previous row and of row 0 for the scan-order tie rule.
+// Declared cells that survive the filter leave on pk_* with their offsets
+// and SNR, and the frame's last cell raises pk_frame_end.
+
+`include "anm_defs.vh"
+
+module anm_peak (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the Doppler size and the filter bit are used here
+    input  wire [     `ANM_JOB_W-1:0] job_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                       job_clear,
+    input  wire                       dc_valid,
+    input  wire [ `ANM_DOPPLER_W-1:0] dc_row,
+    input  wire [   `ANM_RANGE_W-1:0] dc_col,
+    input  wire                       dc_row_last,
+    input  wire                       dc_frame_last,
+    input  wire [ `ANM_MAX_LOOKS-1:0] dc_mask,
+    input  wire                       dc_fused,
+    input  wire [`ANM_LOOK_BUS_W-1:0] dc_cut,
+    input  wire [   `ANM_FUSED_W-1:0] dc_fp_prev,
+    input  wire [   `ANM_FUSED_W-1:0] dc_fp_cur,
+    input  wire [   `ANM_FUSED_W-1:0] dc_fp_next,
+    input  wire                       dc_fp_valid,
+    input  wire [   `ANM_SNR_P_W-1:0] dc_snr_p,
+    input  wire [   `ANM_SNR_N_W-1:0] dc_snr_n,
+    input  wire [   `ANM_SNR_Z_W-1:0] dc_snr_z,
+    input  wire [   `ANM_NLOOK_W-1:0] dc_snr_l,
+    output wire                       pk_valid,
+    output wire                       pk_frame_end,
+    output wire [ `ANM_DOPPLER_W-1:0] pk_row,
+    output wire [   `ANM_RANGE_W-1:0] pk_col,
+    output wire [ `ANM_MAX_LOOKS-1:0] pk_mask,
+    output wire [   `ANM_NLOOK_W-1:0] pk_npart,
+    output wire [     `ANM_SNR_W-1:0] pk_snr,
+    output wire                       pk_noise_zero,
+    output wire                       pk_cut_zero,
+    output wire [   `ANM_FUSED_W-1:0] pk_fp,
+    output wire [  `ANM_OFFSET_W-1:0] pk_roff,
+    output wire [  `ANM_OFFSET_W-1:0] pk_doff,
+    output wire [`ANM_LOOK_BUS_W-1:0] pk_cut
+);
+
+  localparam MAX_RANGE = `ANM_MAX_RANGE;
+  localparam INDEX_W = $clog2(MAX_RANGE);
+  localparam POWER_W = `ANM_FUSED_W;
+
+  // Stage numbers, counted in cycles after the dc_* cycle
+  localparam INTERP_LATENCY = 16;
+  localparam SNR_LATENCY = 11;
+  localparam PEAK_LATENCY = INTERP_LATENCY + 1;
+  localparam SNR_DELAY = PEAK_LATENCY - SNR_LATENCY;
+  localparam CELL_DELAY = PEAK_LATENCY - 1;
+
+  // Neighbour order in the suppression vectors
+  localparam NB_UP_LEFT = 0;
+  localparam NB_UP = 1;
+  localparam NB_UP_RIGHT = 2;
+  localparam NB_LEFT = 3;
+  localparam NB_RIGHT = 4;
+  localparam NB_DOWN_LEFT = 5;
+  localparam NB_DOWN = 6;
+  localparam NB_DOWN_RIGHT = 7;
+  localparam NEIGHBOURS = 8;
+
+  localparam HEAD_W = 1 + `ANM_DOPPLER_W + `ANM_RANGE_W + `ANM_MAX_LOOKS + `ANM_NLOOK_W;
+  localparam CELL_W = HEAD_W + POWER_W + `ANM_LOOK_BUS_W;
+
+  integer k;
+
+  // Job values
+  reg [`ANM_DOPPLER_W-1:0] doppler_last_reg;
+  reg single_row_reg;
+  reg filter_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      doppler_last_reg <= {`ANM_DOPPLER_W{1'b0}};
+      single_row_reg   <= 1'b0;
+      filter_reg       <= 1'b0;
+    end else if (job_clear) begin
+      doppler_last_reg <= job_cfg[`ANM_JOB_DOPPLER] - 1'b1;
+      single_row_reg   <= (job_cfg[`ANM_JOB_DOPPLER] == {{(`ANM_DOPPLER_W - 1) {1'b0}}, 1'b1});
+      filter_reg       <= job_cfg[`ANM_JOB_FILTER];
+    end
+  end
+
+  // Column history of the fused powers
+  reg [POWER_W-1:0] col1_prev_reg;
+  reg [POWER_W-1:0] col1_cur_reg;
+  reg [POWER_W-1:0] col1_next_reg;
+  reg [POWER_W-1:0] col2_prev_reg;
+  reg [POWER_W-1:0] col2_cur_reg;
+  reg [POWER_W-1:0] col2_next_reg;
+  always @(posedge clk) begin
+    if (dc_fp_valid) begin
+      col2_prev_reg <= col1_prev_reg;
+      col2_cur_reg  <= col1_cur_reg;
+      col2_next_reg <= col1_next_reg;
+      col1_prev_reg <= dc_fp_prev;
+      col1_cur_reg  <= dc_fp_cur;
+      col1_next_reg <= dc_fp_next;
+    end
+  end
+
+  // Fused decisions of earlier cells
+  reg [MAX_RANGE-1:0] prev_row_bits_reg;
+  reg [MAX_RANGE-1:0] row0_bits_reg;
+  reg prev_row_left_reg;
+  reg fused_left_reg;
+
+  wire [INDEX_W-1:0] index_mid = dc_col[INDEX_W-1:0];
+  wire [INDEX_W-1:0] index_right = index_mid + 1'b1;
+  wire [INDEX_W-1:0] index_left = index_mid - 1'b1;
+  wire has_left = (dc_col != {`ANM_RANGE_W{1'b0}});
+  wire has_right = !dc_row_last;
+  wire first_row = (dc_row == {`ANM_DOPPLER_W{1'b0}});
+  wire last_row = (dc_row == doppler_last_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      prev_row_bits_reg <= {MAX_RANGE{1'b0}};
+      row0_bits_reg     <= {MAX_RANGE{1'b0}};
+      prev_row_left_reg <= 1'b0;
+      fused_left_reg    <= 1'b0;
+    end else if (dc_valid) begin
+      prev_row_bits_reg[index_mid] <= dc_fused;
+      if (first_row) begin
+        row0_bits_reg[index_mid] <= dc_fused;
+      end
+      prev_row_left_reg <= prev_row_bits_reg[index_mid];
+      fused_left_reg    <= dc_fused;
+    end
+  end
+
+  // Which neighbours exist and which win a tie. A neighbour wins a tie when
+  // it was declared and comes earlier in scan order. With D = 1 the rows
+  // above and below are the CUT row itself, so they follow the same-row rule
+  // and the centre of those rows is the CUT and is left out.
+  reg [NEIGHBOURS-1:0] present;
+  reg [NEIGHBOURS-1:0] tie_wins;
+  always @(*) begin
+    present[NB_LEFT] = has_left;
+    tie_wins[NB_LEFT] = fused_left_reg;
+    present[NB_RIGHT] = has_right;
+    tie_wins[NB_RIGHT] = 1'b0;
+
+    present[NB_UP_LEFT] = has_left;
+    present[NB_UP] = !single_row_reg;
+    present[NB_UP_RIGHT] = has_right;
+    present[NB_DOWN_LEFT] = has_left;
+    present[NB_DOWN] = !single_row_reg;
+    present[NB_DOWN_RIGHT] = has_right;
+
+    if (single_row_reg) begin
+      tie_wins[NB_UP_LEFT]    = fused_left_reg;
+      tie_wins[NB_UP]         = 1'b0;
+      tie_wins[NB_UP_RIGHT]   = 1'b0;
+      tie_wins[NB_DOWN_LEFT]  = fused_left_reg;
+      tie_wins[NB_DOWN]       = 1'b0;
+      tie_wins[NB_DOWN_RIGHT] = 1'b0;
+    end else begin
+      // Row d-1 is earlier except at d = 0, where it wraps to D-1
+      tie_wins[NB_UP_LEFT]    = !first_row && prev_row_left_reg;
+      tie_wins[NB_UP]         = !first_row && prev_row_bits_reg[index_mid];
+      tie_wins[NB_UP_RIGHT]   = !first_row && has_right && prev_row_bits_reg[index_right];
+      // Row d+1 is later except at d = D-1, where it wraps to row 0
+      tie_wins[NB_DOWN_LEFT]  = last_row && has_left && row0_bits_reg[index_left];
+      tie_wins[NB_DOWN]       = last_row && row0_bits_reg[index_mid];
+      tie_wins[NB_DOWN_RIGHT] = last_row && has_right && row0_bits_reg[index_right];
+    end
+  end
+
+  // Stage 1: the neighbourhood
+  reg s1_valid_reg;
+  reg [POWER_W-1:0] s1_power_reg[0:NEIGHBOURS-1];
+  reg [POWER_W-1:0] s1_centre_reg;
+  reg [NEIGHBOURS-1:0] s1_present_reg;
+  reg [NEIGHBOURS-1:0] s1_tie_wins_reg;
+  reg s1_fused_reg;
+  reg s1_inner_reg;
+  reg [HEAD_W-1:0] s1_head_reg;
+  reg [`ANM_LOOK_BUS_W-1:0] s1_cut_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= dc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_power_reg[NB_UP_LEFT]    <= col2_prev_reg;
+    s1_power_reg[NB_UP]         <= col1_prev_reg;
+    s1_power_reg[NB_UP_RIGHT]   <= dc_fp_prev;
+    s1_power_reg[NB_LEFT]       <= col2_cur_reg;
+    s1_power_reg[NB_RIGHT]      <= dc_fp_cur;
+    s1_power_reg[NB_DOWN_LEFT]  <= col2_next_reg;
+    s1_power_reg[NB_DOWN]       <= col1_next_reg;
+    s1_power_reg[NB_DOWN_RIGHT] <= dc_fp_next;
+    s1_centre_reg               <= col1_cur_reg;
+    s1_present_reg              <= present;
+    s1_tie_wins_reg             <= tie_wins;
+    s1_fused_reg                <= dc_fused;
+    s1_inner_reg                <= has_left && has_right;
+    s1_head_reg                 <= {dc_frame_last, dc_row, dc_col, dc_mask, dc_snr_l};
+    s1_cut_reg                  <= dc_cut;
+  end
+
+  // Stage 2: compare against the neighbours
+  reg [NEIGHBOURS-1:0] suppress;
+  always @(*) begin
+    for (k = 0; k < NEIGHBOURS; k = k + 1) begin
+      suppress[k] = s1_present_reg[k] && ((s1_power_reg[k] > s1_centre_reg) ||
+                    ((s1_power_reg[k] == s1_centre_reg) && s1_tie_wins_reg[k]));
+    end
+  end
+
+  wire report = s1_fused_reg && !(filter_reg && (suppress != {NEIGHBOURS{1'b0}}));
+
+  // Cell delay from stage 2 to the output
+  reg detect_pipe_reg[0:CELL_DELAY-1];
+  reg valid_pipe_reg[0:CELL_DELAY-1];
+  reg [CELL_W-1:0] cell_pipe_reg[0:CELL_DELAY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      for (k = 0; k < CELL_DELAY; k = k + 1) begin
+        detect_pipe_reg[k] <= 1'b0;
+        valid_pipe_reg[k]  <= 1'b0;
+      end
+    end else begin
+      detect_pipe_reg[0] <= s1_valid_reg && report;
+      valid_pipe_reg[0]  <= s1_valid_reg;
+      for (k = 1; k < CELL_DELAY; k = k + 1) begin
+        detect_pipe_reg[k] <= detect_pipe_reg[k-1];
+        valid_pipe_reg[k]  <= valid_pipe_reg[k-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cell_pipe_reg[0] <= {s1_head_reg, s1_centre_reg, s1_cut_reg};
+    for (k = 1; k < CELL_DELAY; k = k + 1) begin
+      cell_pipe_reg[k] <= cell_pipe_reg[k-1];
+    end
+  end
+
+  // Offsets
+  anm_interp u_range_interp (
+      .clk   (clk),
+      .enable(s1_inner_reg),
+      .left  (s1_power_reg[NB_LEFT]),
+      .centre(s1_centre_reg),
+      .right (s1_power_reg[NB_RIGHT]),
+      .offset(pk_roff)
+  );
+
+  anm_interp u_doppler_interp (
+      .clk   (clk),
+      .enable(1'b1),
+      .left  (s1_power_reg[NB_UP]),
+      .centre(s1_centre_reg),
+      .right (s1_power_reg[NB_DOWN]),
+      .offset(pk_doff)
+  );
+
+  // SNR and its delay to the output
+  wire [`ANM_SNR_W-1:0] snr;
+  wire snr_cut_zero;
+  wire snr_noise_zero;
+
+  anm_snr u_snr (
+      .clk       (clk),
+      .cut_sum   (dc_snr_p),
+      .cell_count(dc_snr_n),
+      .noise_sum (dc_snr_z),
+      .looks     (dc_snr_l),
+      .snr       (snr),
+      .cut_zero  (snr_cut_zero),
+      .noise_zero(snr_noise_zero)
+  );
+
+  reg [`ANM_SNR_W+1:0] snr_pipe_reg[0:SNR_DELAY-1];
+  always @(posedge clk) begin
+    snr_pipe_reg[0] <= {snr_noise_zero, snr_cut_zero, snr};
+    for (k = 1; k < SNR_DELAY; k = k + 1) begin
+      snr_pipe_reg[k] <= snr_pipe_reg[k-1];
+    end
+  end
+
+  // Outputs
+  wire [CELL_W-1:0] cell_out = cell_pipe_reg[CELL_DELAY-1];
+  wire [`ANM_SNR_W+1:0] snr_out = snr_pipe_reg[SNR_DELAY-1];
+
+  assign pk_valid = detect_pipe_reg[CELL_DELAY-1];
+  assign pk_frame_end = valid_pipe_reg[CELL_DELAY-1] && cell_out[CELL_W-1];
+  assign {pk_row, pk_col, pk_mask, pk_npart, pk_fp, pk_cut} = cell_out[CELL_W-2:0];
+  assign pk_snr = snr_out[`ANM_SNR_W-1:0];
+  assign pk_cut_zero = snr_out[`ANM_SNR_W];
+  assign pk_noise_zero = snr_out[`ANM_SNR_W+1];
+
+endmodule

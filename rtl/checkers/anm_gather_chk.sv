@@ -1,0 +1,145 @@
+// Gather checker: handshakes, queue, cap and record count
+
+`include "anm_defs.vh"
+
+module anm_gather_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     job_clear,
+    input logic                     unwind,
+    input logic                     pk_valid,
+    input logic                     rd_cmd_valid,
+    input logic                     rd_cmd_ready,
+    input logic [  `ANM_ADDR_W-1:0] rd_cmd_addr,
+    input logic [ `ANM_BEATS_W-1:0] rd_cmd_beats,
+    input logic                     snap_valid,
+    input logic                     snap_ready,
+    input logic [  `ANM_DATA_W-1:0] snap_data,
+    input logic                     snap_last,
+    input logic                     wr_req_valid,
+    input logic                     wr_req_ready,
+    input logic [  `ANM_ADDR_W-1:0] wr_req_addr,
+    input logic [ `ANM_BEATS_W-1:0] wr_req_beats,
+    input logic                     wr_data_valid,
+    input logic                     wr_data_ready,
+    input logic [  `ANM_DATA_W-1:0] wr_data,
+    input logic                     detq_in_valid,
+    input logic                     detq_in_ready,
+    input logic                     take_beat,
+    input logic                     last_beat,
+    input logic [`ANM_RECCNT_W-1:0] kept_count,
+    input logic [`ANM_RECCNT_W-1:0] cap,
+    input logic [`ANM_RECCNT_W-1:0] record_count,
+    input logic                     overflow
+);
+
+  // Requests are withdrawn when unwinding starts, and the reader stops
+  // delivering, so those two rules hold only outside unwinding
+  anm_handshake_chk #(
+      .WIDTH(`ANM_ADDR_W + `ANM_BEATS_W)
+  ) u_rd_cmd_chk (
+      .clk    (clk),
+      .rst_n  (rst_n && !unwind),
+      .valid  (rd_cmd_valid),
+      .ready  (rd_cmd_ready),
+      .payload({rd_cmd_addr, rd_cmd_beats})
+  );
+
+  anm_handshake_chk #(
+      .WIDTH(`ANM_DATA_W + 1)
+  ) u_snap_chk (
+      .clk    (clk),
+      .rst_n  (rst_n && !unwind),
+      .valid  (snap_valid),
+      .ready  (snap_ready),
+      .payload({snap_data, snap_last})
+  );
+
+  anm_handshake_chk #(
+      .WIDTH(`ANM_ADDR_W + `ANM_BEATS_W)
+  ) u_wr_req_chk (
+      .clk    (clk),
+      .rst_n  (rst_n && !unwind),
+      .valid  (wr_req_valid),
+      .ready  (wr_req_ready),
+      .payload({wr_req_addr, wr_req_beats})
+  );
+
+  anm_handshake_chk #(
+      .WIDTH(`ANM_DATA_W)
+  ) u_wr_data_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (wr_data_valid),
+      .ready  (wr_data_ready),
+      .payload(wr_data)
+  );
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) detq_in_valid |-> detq_in_ready)
+  else $error("gather detection queue overflow");
+
+  a_kept_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_count <= cap)
+  else $error("gather kept more detections than the cap");
+
+  a_record_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) record_count <= cap)
+  else $error("gather record count above the cap");
+
+  a_record_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_clear |=> (record_count == $past(
+      record_count
+  )) || (record_count == $past(
+      record_count
+  ) + 1'b1))
+  else $error("gather record count moved by more than one");
+
+  a_overflow_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !overflow && !job_clear |=> !overflow || $past(
+      pk_valid && !unwind && kept_count == cap
+  ))
+  else $error("gather overflow without a detection at the cap");
+
+  a_no_request_in_unwind :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind |-> !rd_cmd_valid && !wr_req_valid)
+  else $error("gather request while unwinding");
+
+  a_snap_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_beat && !unwind |-> snap_last == last_beat)
+  else $error("gather snapshot run length is not 24 beats");
+
+endmodule
+
+bind anm_gather anm_gather_chk u_anm_gather_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .job_clear    (job_clear),
+    .unwind       (unwind),
+    .pk_valid     (pk_valid),
+    .rd_cmd_valid (rd_cmd_valid),
+    .rd_cmd_ready (rd_cmd_ready),
+    .rd_cmd_addr  (rd_cmd_addr),
+    .rd_cmd_beats (rd_cmd_beats),
+    .snap_valid   (snap_valid),
+    .snap_ready   (snap_ready),
+    .snap_data    (snap_data),
+    .snap_last    (snap_last),
+    .wr_req_valid (wr_req_valid),
+    .wr_req_ready (wr_req_ready),
+    .wr_req_addr  (wr_req_addr),
+    .wr_req_beats (wr_req_beats),
+    .wr_data_valid(wr_data_valid),
+    .wr_data_ready(wr_data_ready),
+    .wr_data      (wr_data),
+    .detq_in_valid(detq_in_valid),
+    .detq_in_ready(detq_in_ready),
+    .take_beat    (take_beat),
+    .last_beat    (dm_beat_reg == LAST_BEAT),
+    .kept_count   (kept_count_reg),
+    .cap          (cap_reg),
+    .record_count (record_count),
+    .overflow     (overflow)
+);
