@@ -1,0 +1,194 @@
+// anm_rowbuf assertions
+
+`include "anm_defs.vh"
+
+module anm_rowbuf_chk #(
+    parameter SLOTS  = `ANM_SLOTS,
+    parameter FILL_W = 9
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      job_clear,
+    input logic                      unwind,
+    input logic                      fill_valid,
+    input logic                      fill_ready,
+    input logic [   `ANM_WORD_W-1:0] fill_word,
+    input logic [   `ANM_LOOK_W-1:0] fill_look,
+    input logic                      fill_row_end,
+    input logic                      mapbk_valid,
+    input logic                      mapbk_ready,
+    input logic [   `ANM_DATA_W-1:0] mapbk_data,
+    input logic [   `ANM_RTAG_W-1:0] mapbk_tag,
+    input logic                      mapbk_last,
+    input logic                      det_room,
+    input logic                      sc_valid,
+    input logic                      sc_first,
+    input logic [         SLOTS-1:0] sc_arm_a_mask,
+    input logic [         SLOTS-1:0] sc_arm_b_mask,
+    input logic [         SLOTS-1:0] sc_prev_mask,
+    input logic [         SLOTS-1:0] sc_next_mask,
+    input logic                      scan_done,
+    input logic                      slots_free,
+    input logic                      idle,
+    input logic [        FILL_W-1:0] fill_index_reg,
+    input logic [        FILL_W-1:0] fill_total_reg,
+    input logic [         SLOTS-1:0] fill_slot_reg,
+    input logic [   `ANM_LOOK_W-1:0] fill_look_reg,
+    input logic [  `ANM_RANGE_W-1:0] fill_col_reg,
+    input logic [  `ANM_RANGE_W-1:0] range_reg,
+    input logic [  `ANM_NLOOK_W-1:0] last_look_reg,
+    input logic                      write_phase_reg,
+    input logic                      fill_port_active,
+    input logic [         SLOTS-1:0] slot_is_full,
+    input logic [         SLOTS-1:0] window_rot_reg,
+    input logic [         SLOTS-1:0] cut_rot_reg,
+    input logic [         SLOTS-1:0] base_rot_reg,
+    input logic                      step_fire,
+    input logic                      lead_read,
+    input logic                      col_read,
+    input logic [`ANM_DOPPLER_W-1:0] scan_row_reg
+);
+
+  logic flush_seen_reg;
+  always_ff @(posedge clk) flush_seen_reg <= job_clear || unwind;
+  wire hs_rst_n = rst_n && !job_clear && !unwind && !flush_seen_reg;
+
+  // Handshakes
+  anm_handshake_chk #(
+      .WIDTH(`ANM_WORD_W + `ANM_LOOK_W + 1)
+  ) u_fill_chk (
+      .clk    (clk),
+      .rst_n  (hs_rst_n),
+      .valid  (fill_valid),
+      .ready  (fill_ready),
+      .payload({fill_row_end, fill_look, fill_word})
+  );
+
+  anm_handshake_chk #(
+      .WIDTH(`ANM_DATA_W + `ANM_RTAG_W + 1)
+  ) u_mapbk_chk (
+      .clk    (clk),
+      .rst_n  (hs_rst_n),
+      .valid  (mapbk_valid),
+      .ready  (mapbk_ready),
+      .payload({mapbk_last, mapbk_tag, mapbk_data})
+  );
+
+  // Tags agree with our own counts
+  a_fill_tags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid && fill_ready |->
+        fill_look == fill_look_reg && fill_row_end == (fill_col_reg + 1'b1 == range_reg))
+  else $error("rowbuf fill word look or row end disagrees with the count");
+
+  // Read-back beats are counted here, because a beat may be taken while
+  // the previous one is still being written
+  logic [`ANM_LOOK_W-1:0] back_look_reg;
+  logic [`ANM_RANGE_W-1:0] back_col_reg;
+  wire back_row_end = ({1'b0, back_col_reg} + 11'd8 >= {1'b0, range_reg});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      back_look_reg <= '0;
+      back_col_reg  <= '0;
+    end else if (mapbk_valid && mapbk_ready) begin
+      back_col_reg <= back_row_end ? '0 : back_col_reg + 10'd8;
+      if (back_row_end)
+        back_look_reg <= ({1'b0, back_look_reg} == last_look_reg) ? '0 : back_look_reg + 1'b1;
+    end
+  end
+
+  a_mapbk_tags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mapbk_valid && mapbk_ready |->
+        mapbk_tag[`ANM_RTAG_SINK] == `ANM_SINK_MAPBK &&
+        mapbk_tag[`ANM_RTAG_LOOK] == back_look_reg && mapbk_last == back_row_end)
+  else $error("rowbuf read-back beat tag or last disagrees with the count");
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_ready && mapbk_ready))
+  else $error("rowbuf ready to both fill sources");
+
+  // Slot ownership: writes go only to a slot that is not held, scans read
+  // only held slots, and a slot never serves the fill and a scan at once
+  a_write_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_port_active |-> (fill_slot_reg & slot_is_full) == '0)
+  else $error("rowbuf fill wrote a held slot");
+
+  a_scan_reads_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_fire |-> (window_rot_reg & ~slot_is_full) == '0)
+  else $error("rowbuf scan step with an incomplete window");
+
+  a_port_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_port_active |->
+        (fill_slot_reg & ((cut_rot_reg & {SLOTS{lead_read}}) |
+                          (window_rot_reg & {SLOTS{col_read}}))) == '0)
+  else $error("rowbuf slot port claimed by fill and scan");
+
+  a_fill_slot_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(fill_slot_reg))
+  else $error("rowbuf fill slot pointer not one-hot");
+
+  // Independent owner record: every window slot of a scan step still holds
+  // the fill index that the window expects there
+  logic [FILL_W-1:0] owner_reg[SLOTS];
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (fill_port_active && write_phase_reg && fill_slot_reg[s]) owner_reg[s] <= fill_index_reg;
+    end
+  end
+
+  function automatic logic window_owned(input logic [`ANM_DOPPLER_W-1:0] row,
+                                        input logic [SLOTS-1:0] window,
+                                        input logic [SLOTS-1:0] base);
+    int base_slot;
+    int offset;
+    base_slot = 0;
+    for (int s = 0; s < SLOTS; s++) if (base[s]) base_slot = s;
+    window_owned = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      offset = (s - base_slot + SLOTS) % SLOTS;
+      if (window[s] && owner_reg[s] != FILL_W'(row + offset)) window_owned = 1'b0;
+    end
+  endfunction
+
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) step_fire |-> window_owned(
+      scan_row_reg, window_rot_reg, base_rot_reg
+  ))
+  else $error("rowbuf window slot overwritten before its last scan");
+
+  // Flow
+  a_step_room :
+  assert property (@(posedge clk) disable iff (!rst_n) step_fire |-> det_room && !unwind)
+  else $error("rowbuf step without room");
+
+  a_end_free :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      scan_done && fill_index_reg == fill_total_reg |-> slots_free)
+  else $error("rowbuf slots still held at job end");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !sc_valid && !write_phase_reg)
+  else $error("rowbuf idle with work in flight");
+
+  // Masks stay put within a row
+  logic [4*SLOTS-1:0] masks_reg;
+  always_ff @(posedge clk) begin
+    if (sc_valid) masks_reg <= {sc_arm_a_mask, sc_arm_b_mask, sc_prev_mask, sc_next_mask};
+  end
+
+  a_masks_static :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_valid && !sc_first |-> {sc_arm_a_mask, sc_arm_b_mask, sc_prev_mask, sc_next_mask} == masks_reg)
+  else $error("rowbuf masks changed within a row");
+
+endmodule
+
+bind anm_rowbuf anm_rowbuf_chk #(
+    .SLOTS (SLOTS),
+    .FILL_W(FILL_W)
+) u_rowbuf_chk (.*);
