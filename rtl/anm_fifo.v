@@ -68,15 +68,14 @@ module anm_fifo #(
       assign out_data  = mem[rd_ptr_reg];
       assign count     = count_reg;
     end else begin : g_ram
-      localparam BUF_DEPTH = 3;
-
       reg [PTR_W-1:0] wr_ptr_reg;
       reg [PTR_W-1:0] rd_ptr_reg;
       reg [COUNT_W-1:0] ram_count_reg;
       reg read_pending_reg;
       reg [1:0] buf_count_reg;
       reg [1:0] buf_head_reg;
-      reg [WIDTH-1:0] buf_data[0:BUF_DEPTH-1];
+      // Four words so every value of the two-bit head indexes a word
+      reg [WIDTH-1:0] buf_data[0:3];
       wire [WIDTH-1:0] ram_rd_data;
 
       // Prefetch whenever the buffer can take the data a cycle later

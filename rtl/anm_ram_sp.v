@@ -124,9 +124,19 @@ module anm_ram_sp #(
         end
       end
 
+      // Bank select as an AND-OR tree, so no index can pass the last bank
+      wire [COLUMNS*MACRO_WIDTH-1:0] select_chain[0:BANKS];
+      assign select_chain[0] = {(COLUMNS * MACRO_WIDTH) {1'b0}};
+      for (b = 0; b < BANKS; b = b + 1) begin : g_select
+        localparam [BANK_W-1:0] BANK_ID = b;
+        assign select_chain[b+1] = select_chain[b] |
+            ({(COLUMNS * MACRO_WIDTH) {bank_reg == BANK_ID}} &
+             rdata_all[b*COLUMNS*MACRO_WIDTH+:COLUMNS*MACRO_WIDTH]);
+      end
+
       // Pad bits of the last column are never read
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [COLUMNS*MACRO_WIDTH-1:0] rdata_bank = rdata_all[bank_reg*COLUMNS*MACRO_WIDTH+:COLUMNS*MACRO_WIDTH];
+      wire [COLUMNS*MACRO_WIDTH-1:0] rdata_bank = select_chain[BANKS];
       /* verilator lint_on UNUSEDSIGNAL */
       assign rdata = rdata_bank[WIDTH-1:0];
     end
