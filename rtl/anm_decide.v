@@ -1,0 +1,381 @@
+// Detection decisions
+//
+// Each look turns its window sums into a noise estimate and runs the
+// division-free test CUT*m*2^16 >= T[n]*Z against its own copy of the job's
+// threshold row. The looks are then fused by k-of-L, or pooled into one test
+// against the pooled threshold region, and the SNR inputs of the looks that
+// took part are summed. Everything runs at a fixed latency, one cell a cycle.
+
+`include "anm_defs.vh"
+
+module anm_decide (
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the estimator, window, weight and fusion fields are used here
+    input  wire [                   `ANM_JOB_W-1:0] job_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                                     job_clear,
+    input  wire                                     sh_wr_en,
+    input  wire                                     sh_wr_pooled,
+    input  wire [                              8:0] sh_wr_addr,
+    input  wire [                `ANM_TENTRY_W-1:0] sh_wr_data,
+    input  wire                                     ws_valid,
+    input  wire [               `ANM_DOPPLER_W-1:0] ws_row,
+    input  wire [                 `ANM_RANGE_W-1:0] ws_col,
+    input  wire                                     ws_row_last,
+    input  wire                                     ws_frame_last,
+    input  wire [`ANM_MAX_LOOKS*`ANM_WS_LOOK_W-1:0] ws_look,
+    input  wire [                 `ANM_FUSED_W-1:0] ws_fp_prev,
+    input  wire [                 `ANM_FUSED_W-1:0] ws_fp_cur,
+    input  wire [                 `ANM_FUSED_W-1:0] ws_fp_next,
+    input  wire                                     ws_fp_valid,
+    input  wire [`ANM_MAX_LOOKS*`ANM_OS_LOOK_W-1:0] os_look,
+    output reg                                      dc_valid,
+    output reg  [               `ANM_DOPPLER_W-1:0] dc_row,
+    output reg  [                 `ANM_RANGE_W-1:0] dc_col,
+    output reg                                      dc_row_last,
+    output reg                                      dc_frame_last,
+    output reg  [               `ANM_MAX_LOOKS-1:0] dc_mask,
+    output reg                                      dc_fused,
+    output reg  [              `ANM_LOOK_BUS_W-1:0] dc_cut,
+    output reg  [                 `ANM_FUSED_W-1:0] dc_fp_prev,
+    output reg  [                 `ANM_FUSED_W-1:0] dc_fp_cur,
+    output reg  [                 `ANM_FUSED_W-1:0] dc_fp_next,
+    output reg                                      dc_fp_valid,
+    output reg  [                 `ANM_SNR_P_W-1:0] dc_snr_p,
+    output reg  [                 `ANM_SNR_N_W-1:0] dc_snr_n,
+    output reg  [                 `ANM_SNR_Z_W-1:0] dc_snr_z,
+    output reg  [                 `ANM_NLOOK_W-1:0] dc_snr_l
+);
+
+  localparam LOOKS = `ANM_MAX_LOOKS;
+  localparam WORD_W = `ANM_POWER_W;
+  localparam T_W = `ANM_TENTRY_W;
+  localparam IDX_W = `ANM_NIDX_W;
+  localparam PIDX_W = `ANM_PIDX_W;
+  localparam Z_W = 55;
+  localparam CA_W = 39;
+  localparam POOL_Z_W = Z_W + 2;
+  localparam POOL_CUT_W = WORD_W + 2;
+
+  // Stage plan (cycles after ws_valid): estimates in 4, per-look tests in
+  // 5..9, pooled sums in 5..6, pooled table read in 7, pooled test in 8..12,
+  // fusion in 13 and the SNR sums with the outputs in 14.
+  localparam EST_STAGE = 4;
+  localparam LOOK_DECIDE_STAGE = 9;
+  localparam POOL_DECIDE_STAGE = 12;
+  localparam LATENCY = 14;
+  localparam SIDE_W = 1 + 1 + `ANM_DOPPLER_W + `ANM_RANGE_W + 3 * `ANM_FUSED_W + 1;
+  localparam LOOK_SIDE_W = WORD_W + CA_W + IDX_W;
+  localparam LOOK_SIDE_DELAY = LATENCY - 1 - EST_STAGE;
+
+  integer                    look;
+  integer                    stage;
+
+  // Job settings
+  reg     [  `ANM_EST_W-1:0] est_reg;
+  reg     [             5:0] tr_reg;
+  reg     [             3:0] td_reg;
+  reg     [            15:0] weight_a_reg;
+  reg     [            15:0] weight_b_reg;
+  reg     [       LOOKS-1:0] look_en_reg;
+  reg     [             2:0] fuse_k_reg;
+  reg                        pooled_reg;
+
+  wire    [`ANM_NLOOK_W-1:0] job_looks = job_cfg[`ANM_JOB_LOOKS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      est_reg      <= `ANM_EST_CA;
+      tr_reg       <= 6'd0;
+      td_reg       <= 4'd0;
+      weight_a_reg <= 16'd0;
+      weight_b_reg <= 16'd0;
+      look_en_reg  <= {LOOKS{1'b0}};
+      fuse_k_reg   <= 3'd0;
+      pooled_reg   <= 1'b0;
+    end else if (job_clear) begin
+      est_reg      <= job_cfg[`ANM_JOB_EST];
+      tr_reg       <= job_cfg[`ANM_JOB_TR];
+      td_reg       <= job_cfg[`ANM_JOB_TD];
+      weight_a_reg <= job_cfg[`ANM_JOB_WA];
+      weight_b_reg <= job_cfg[`ANM_JOB_WB];
+      for (look = 0; look < LOOKS; look = look + 1) begin
+        look_en_reg[look] <= ({29'd0, job_looks} > look);
+      end
+      fuse_k_reg <= job_cfg[`ANM_JOB_FUSE_K];
+      pooled_reg <= job_cfg[`ANM_JOB_POOLED];
+    end
+  end
+
+  // Cell valid
+  reg [LATENCY-1:1] valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      valid_reg <= {(LATENCY - 1) {1'b0}};
+    end else begin
+      valid_reg <= {valid_reg[LATENCY-2:1], ws_valid};
+    end
+  end
+
+  // Per-look threshold row, read by all four looks at once
+  reg [T_W-1:0] shadow_reg[0:`ANM_TROW_ENTRIES-1];
+
+  always @(posedge clk) begin
+    if (sh_wr_en && !sh_wr_pooled) begin
+      shadow_reg[sh_wr_addr[IDX_W-1:0]] <= sh_wr_data;
+    end
+  end
+
+  // Estimates and per-look tests
+  wire [   Z_W-1:0] est_z        [0:LOOKS-1];
+  wire [ IDX_W-1:0] est_m        [0:LOOKS-1];
+  wire [ IDX_W-1:0] est_n        [0:LOOKS-1];
+  wire              est_ok       [0:LOOKS-1];
+  wire [WORD_W-1:0] est_cut      [0:LOOKS-1];
+  wire [  CA_W-1:0] est_ca_z     [0:LOOKS-1];
+  wire [ IDX_W-1:0] est_ca_n     [0:LOOKS-1];
+  wire [ LOOKS-1:0] look_declare;
+
+  genvar g;
+  generate
+    for (g = 0; g < LOOKS; g = g + 1) begin : g_look
+      reg [   T_W-1:0] t_reg;
+      reg [   Z_W-1:0] z_reg;
+      reg [ IDX_W-1:0] m_reg;
+      reg              ok_reg;
+      reg [WORD_W-1:0] cut_reg;
+
+      anm_decide_est #(
+          .Z_W (Z_W),
+          .CA_W(CA_W)
+      ) u_est (
+          .clk     (clk),
+          .est     (est_reg),
+          .tr      (tr_reg),
+          .td      (td_reg),
+          .weight_a(weight_a_reg),
+          .weight_b(weight_b_reg),
+          .enable  (look_en_reg[g]),
+          .ws      (ws_look[g*`ANM_WS_LOOK_W+:`ANM_WS_LOOK_W]),
+          .os      (os_look[g*`ANM_OS_LOOK_W+:`ANM_OS_LOOK_W]),
+          .z_reg   (est_z[g]),
+          .m_reg   (est_m[g]),
+          .n_reg   (est_n[g]),
+          .ok_reg  (est_ok[g]),
+          .cut_reg (est_cut[g]),
+          .ca_z_reg(est_ca_z[g]),
+          .ca_n_reg(est_ca_n[g])
+      );
+
+      // Table read
+      always @(posedge clk) begin
+        t_reg   <= shadow_reg[est_n[g]];
+        z_reg   <= est_z[g];
+        m_reg   <= est_m[g];
+        ok_reg  <= est_ok[g];
+        cut_reg <= est_cut[g];
+      end
+
+      anm_mulcmp #(
+          .CUT_W(WORD_W),
+          .M_W  (IDX_W),
+          .Z_W  (Z_W),
+          .T_W  (T_W)
+      ) u_mulcmp (
+          .clk        (clk),
+          .cut        (cut_reg),
+          .m          (m_reg),
+          .t          (t_reg),
+          .z          (z_reg),
+          .weighted   (est_reg == `ANM_EST_WCA),
+          .enable     (ok_reg),
+          .declare_reg(look_declare[g])
+      );
+    end
+  endgenerate
+
+  // Pooled sums
+  reg     [  POOL_Z_W-1:0] pool_z_pair_reg  [0:1];
+  reg     [       IDX_W:0] pool_m_pair_reg  [0:1];
+  reg     [       IDX_W:0] pool_n_pair_reg  [0:1];
+  reg     [POOL_CUT_W-1:0] pool_cut_pair_reg[0:1];
+  reg                      pool_ok_pair_reg;
+  reg     [  POOL_Z_W-1:0] pool_z_reg;
+  reg     [    PIDX_W-1:0] pool_m_reg;
+  reg     [    PIDX_W-1:0] pool_n_reg;
+  reg     [POOL_CUT_W-1:0] pool_cut_reg;
+  reg                      pool_ok_reg;
+
+  integer                  pair;
+  always @(posedge clk) begin
+    for (pair = 0; pair < 2; pair = pair + 1) begin
+      pool_z_pair_reg[pair] <= (look_en_reg[2*pair] ? {2'd0, est_z[2*pair]} : {POOL_Z_W{1'b0}})
+                             + (look_en_reg[2*pair+1] ? {2'd0, est_z[2*pair+1]} : {POOL_Z_W{1'b0}});
+      pool_m_pair_reg[pair] <= (look_en_reg[2*pair] ? {1'b0, est_m[2*pair]} : {(IDX_W + 1) {1'b0}})
+                             + (look_en_reg[2*pair+1] ? {1'b0, est_m[2*pair+1]} : {(IDX_W + 1) {1'b0}});
+      pool_n_pair_reg[pair] <= (look_en_reg[2*pair] ? {1'b0, est_n[2*pair]} : {(IDX_W + 1) {1'b0}})
+                             + (look_en_reg[2*pair+1] ? {1'b0, est_n[2*pair+1]} : {(IDX_W + 1) {1'b0}});
+      pool_cut_pair_reg[pair] <= (look_en_reg[2*pair] ? {2'd0, est_cut[2*pair]} : {POOL_CUT_W{1'b0}})
+                               + (look_en_reg[2*pair+1] ? {2'd0, est_cut[2*pair+1]} : {POOL_CUT_W{1'b0}});
+    end
+    pool_ok_pair_reg <= est_ok[0] || est_ok[1] || est_ok[2] || est_ok[3];
+    pool_z_reg       <= pool_z_pair_reg[0] + pool_z_pair_reg[1];
+    pool_m_reg       <= {1'b0, pool_m_pair_reg[0]} + {1'b0, pool_m_pair_reg[1]};
+    pool_n_reg       <= {1'b0, pool_n_pair_reg[0]} + {1'b0, pool_n_pair_reg[1]};
+    pool_cut_reg     <= pool_cut_pair_reg[0] + pool_cut_pair_reg[1];
+    pool_ok_reg      <= pool_ok_pair_reg && (pool_m_pair_reg[0] != 0 || pool_m_pair_reg[1] != 0);
+  end
+
+  // Pooled threshold region. The copy at job start owns the port, then
+  // every cycle reads the entry of the pooled index.
+  wire           pool_ram_write = sh_wr_en && sh_wr_pooled;
+  wire [T_W-1:0] pool_ram_rdata;
+
+  anm_ram_sp #(
+      .WIDTH (T_W),
+      .DEPTH (`ANM_POOL_ENTRIES),
+      .ADDR_W(PIDX_W)
+  ) u_pool_shadow (
+      .clk  (clk),
+      .en   (1'b1),
+      .we   (pool_ram_write),
+      .addr (pool_ram_write ? sh_wr_addr : pool_n_reg),
+      .wdata(sh_wr_data),
+      .rdata(pool_ram_rdata)
+  );
+
+  reg [  POOL_Z_W-1:0] pool_z_wait_reg  [7:8];
+  reg [    PIDX_W-1:0] pool_m_wait_reg  [7:8];
+  reg [POOL_CUT_W-1:0] pool_cut_wait_reg[7:8];
+  reg                  pool_ok_wait_reg [7:8];
+  reg [       T_W-1:0] pool_t_reg;
+
+  always @(posedge clk) begin
+    pool_z_wait_reg[7]   <= pool_z_reg;
+    pool_m_wait_reg[7]   <= pool_m_reg;
+    pool_cut_wait_reg[7] <= pool_cut_reg;
+    pool_ok_wait_reg[7]  <= pool_ok_reg;
+    pool_z_wait_reg[8]   <= pool_z_wait_reg[7];
+    pool_m_wait_reg[8]   <= pool_m_wait_reg[7];
+    pool_cut_wait_reg[8] <= pool_cut_wait_reg[7];
+    pool_ok_wait_reg[8]  <= pool_ok_wait_reg[7];
+    pool_t_reg           <= pool_ram_rdata;
+  end
+
+  wire pool_declare;
+
+  anm_mulcmp #(
+      .CUT_W(POOL_CUT_W),
+      .M_W  (PIDX_W),
+      .Z_W  (POOL_Z_W),
+      .T_W  (T_W)
+  ) u_pool_mulcmp (
+      .clk        (clk),
+      .cut        (pool_cut_wait_reg[8]),
+      .m          (pool_m_wait_reg[8]),
+      .t          (pool_t_reg),
+      .z          (pool_z_wait_reg[8]),
+      .weighted   (est_reg == `ANM_EST_WCA),
+      .enable     (pool_ok_wait_reg[8]),
+      .declare_reg(pool_declare)
+  );
+
+  // Per-look decisions wait for the pooled test
+  reg [LOOKS-1:0] mask_wait_reg[LOOK_DECIDE_STAGE+1:POOL_DECIDE_STAGE];
+
+  always @(posedge clk) begin
+    mask_wait_reg[LOOK_DECIDE_STAGE+1] <= look_declare;
+    for (stage = LOOK_DECIDE_STAGE + 2; stage <= POOL_DECIDE_STAGE; stage = stage + 1) begin
+      mask_wait_reg[stage] <= mask_wait_reg[stage-1];
+    end
+  end
+
+  // Cell position and fused powers pass through
+  reg [SIDE_W-1:0] side_reg[1:LATENCY-1];
+
+  always @(posedge clk) begin
+    side_reg[1] <= {
+      ws_row_last, ws_frame_last, ws_row, ws_col, ws_fp_prev, ws_fp_cur, ws_fp_next, ws_fp_valid
+    };
+    for (stage = 2; stage < LATENCY; stage = stage + 1) begin
+      side_reg[stage] <= side_reg[stage-1];
+    end
+  end
+
+  // CUT and CA sums of each look for the SNR
+  reg [LOOK_SIDE_W-1:0] look_side_reg[0:LOOKS-1][1:LOOK_SIDE_DELAY];
+
+  always @(posedge clk) begin
+    for (look = 0; look < LOOKS; look = look + 1) begin
+      look_side_reg[look][1] <= {est_cut[look], est_ca_z[look], est_ca_n[look]};
+      for (stage = 2; stage <= LOOK_SIDE_DELAY; stage = stage + 1) begin
+        look_side_reg[look][stage] <= look_side_reg[look][stage-1];
+      end
+    end
+  end
+
+  // Fusion
+  reg [LOOKS-1:0] mask_reg;
+  reg [LOOKS-1:0] part_reg;
+  reg             fused_reg;
+  reg [      2:0] declare_count;
+
+  always @* begin
+    declare_count = 3'd0;
+    for (look = 0; look < LOOKS; look = look + 1) begin
+      declare_count = declare_count + {2'd0, mask_wait_reg[POOL_DECIDE_STAGE][look]};
+    end
+  end
+
+  always @(posedge clk) begin
+    mask_reg  <= mask_wait_reg[POOL_DECIDE_STAGE];
+    part_reg  <= pooled_reg ? look_en_reg : mask_wait_reg[POOL_DECIDE_STAGE];
+    fused_reg <= pooled_reg ? pool_declare : (declare_count >= fuse_k_reg);
+  end
+
+  // SNR sums over the looks that took part
+  reg [ `ANM_SNR_P_W-1:0] part_p   [0:LOOKS-1];
+  reg [ `ANM_SNR_N_W-1:0] part_n   [0:LOOKS-1];
+  reg [ `ANM_SNR_Z_W-1:0] part_z   [0:LOOKS-1];
+  reg [ `ANM_NLOOK_W-1:0] part_l   [0:LOOKS-1];
+  reg [LOOK_SIDE_W-1:0]   look_side;
+
+  always @* begin
+    for (look = 0; look < LOOKS; look = look + 1) begin
+      look_side = look_side_reg[look][LOOK_SIDE_DELAY];
+      part_p[look] = part_reg[look] ? {2'd0, look_side[LOOK_SIDE_W-1-:WORD_W]} : {`ANM_SNR_P_W{1'b0}};
+      part_z[look] = part_reg[look] ? {2'd0, look_side[IDX_W+:CA_W]} : {`ANM_SNR_Z_W{1'b0}};
+      part_n[look] = part_reg[look] ? {2'd0, look_side[0+:IDX_W]} : {`ANM_SNR_N_W{1'b0}};
+      part_l[look] = {2'd0, part_reg[look]};
+    end
+  end
+
+  // Outputs
+  wire [SIDE_W-1:0] side = side_reg[LATENCY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      dc_valid <= 1'b0;
+    end else begin
+      dc_valid <= valid_reg[LATENCY-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    {dc_row_last, dc_frame_last, dc_row, dc_col, dc_fp_prev, dc_fp_cur, dc_fp_next,
+     dc_fp_valid} <= side;
+    dc_mask <= mask_reg;
+    dc_fused <= fused_reg;
+    for (look = 0; look < LOOKS; look = look + 1) begin
+      dc_cut[look*WORD_W+:WORD_W] <= look_side_reg[look][LOOK_SIDE_DELAY][LOOK_SIDE_W-1-:WORD_W];
+    end
+    dc_snr_p <= (part_p[0] + part_p[1]) + (part_p[2] + part_p[3]);
+    dc_snr_n <= (part_n[0] + part_n[1]) + (part_n[2] + part_n[3]);
+    dc_snr_z <= (part_z[0] + part_z[1]) + (part_z[2] + part_z[3]);
+    dc_snr_l <= (part_l[0] + part_l[1]) + (part_l[2] + part_l[3]);
+  end
+
+endmodule
