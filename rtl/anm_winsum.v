@@ -415,16 +415,17 @@ module anm_winsum (
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      out_valid_reg <= 1'b0;
+      out_valid_reg    <= 1'b0;
+      out_fp_valid_reg <= 1'b0;
     end else begin
-      out_valid_reg <= engine_step && engine_cut_valid;
+      out_valid_reg    <= engine_step && engine_cut_valid;
+      out_fp_valid_reg <= engine_step && engine_col_valid;
     end
   end
 
   always @(posedge clk) begin
     out_row_last_reg   <= engine_row_last;
     out_frame_last_reg <= engine_frame_last;
-    out_fp_valid_reg   <= engine_col_valid;
     out_row_reg        <= engine_row;
     out_col_reg        <= engine_col;
   end
@@ -437,9 +438,11 @@ module anm_winsum (
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      ws_valid <= 1'b0;
+      ws_valid    <= 1'b0;
+      ws_fp_valid <= 1'b0;
     end else begin
-      ws_valid <= out_valid_reg;
+      ws_valid    <= out_valid_reg;
+      ws_fp_valid <= out_fp_valid_reg;
     end
   end
 
@@ -448,7 +451,6 @@ module anm_winsum (
     ws_col        <= out_col_reg;
     ws_row_last   <= out_row_last_reg;
     ws_frame_last <= out_frame_last_reg;
-    ws_fp_valid   <= out_fp_valid_reg;
     ws_fp_prev    <= out_fp_valid_reg ? fp_prev : {FP_W{1'b0}};
     ws_fp_cur     <= out_fp_valid_reg ? fp_cur : {FP_W{1'b0}};
     ws_fp_next    <= out_fp_valid_reg ? fp_next : {FP_W{1'b0}};
