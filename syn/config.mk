@@ -1,0 +1,47 @@
+# Layout of one unit, or of the reduced-size top, on ASAP7
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= anm_cfar
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# The flow starts from our own synthesized netlist, so no sources are read
+ifeq ($(strip $(SYNTH_NETLIST_FILES)),)
+  $(error SYNTH_NETLIST_FILES must name the synthesized netlist)
+endif
+export SYNTH_NETLIST_FILES
+export VERILOG_FILES =
+
+ifeq ($(DESIGN_NAME),anm_cfar)
+  export SDC_FILE = $(SYN_DIR)/anm_cfar.sdc
+else
+  export SDC_FILE = $(SYN_DIR)/unit.sdc
+endif
+
+# Signoff at the slow and the fast corner
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros behind the wrappers
+RAM_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_64x256 \
+             fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The macros have abstract views only
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# The reset fans out to every control register and is buffered only at
+# placement, so the floorplan repair leaves it untimed
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/reset_timed.tcl

@@ -1,0 +1,29 @@
+# Timing constraints of one unit taken alone (ASAP7 units: ps)
+
+set clock_period 3125
+set clock_port clk
+
+create_clock -name core_clk -period $clock_period [get_ports $clock_port]
+
+# Hold keeps a smaller margin than setup. At 60 ps the fast corner wanted a
+# hold buffer on nearly every short path, and repair ran out of buffers.
+set_clock_uncertainty -setup 60 [get_clocks core_clk]
+set_clock_uncertainty -hold 20 [get_clocks core_clk]
+
+# Every port of a unit meets another unit of the same clock, so each side of
+# the boundary gets the budget of the block's own ports. Once the clock tree
+# is built, the router counts these delays from the clock at one of our own
+# registers, because the far end sits on the same tree. Counted from the
+# clock source, every input missed hold by the depth of the tree.
+set port_reference {}
+if {[llength [info commands ord::get_db_block]] > 0} {
+  set port_reference [list -reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]]
+}
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max [expr {$clock_period * 0.2}] -clock core_clk {*}$port_reference $data_inputs
+set_input_delay -min 20 -clock core_clk {*}$port_reference $data_inputs
+set_output_delay -max [expr {$clock_period * 0.2}] -clock core_clk {*}$port_reference [all_outputs]
+set_output_delay -min -20 -clock core_clk {*}$port_reference [all_outputs]
+
+set_load 2.0 [all_outputs]
