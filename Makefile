@@ -9,6 +9,7 @@ PYTHON ?= python3
 RESULTS := $(BUILD_DIR)/results
 
 include tools/tools.mk
+include tools/synth.mk
 
 RTL_F := rtl/anm_cfar.f
 MODELS_F := dv/models/models.f
