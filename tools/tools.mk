@@ -9,8 +9,9 @@ sim_run = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
 # $(call sim_run_random,FILELIST,TOP,SEED,PLUSARGS,MODULE): random start state in MODULE
 sim_run_random = $(SIM) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(5) $(4)
 
-# $(call elab_run,TOP,FILELIST,TRUSTED_FILES): refuses latches, loops, undriven and multiply driven nets
-elab_run = $(SYNTH) lint --top $(1) --rules chip --no-latches $(foreach f,$(3),--ours $(f)) -f $(2)
+# $(call elab_run,TOP,FILELIST,TRUSTED_FILES): refuses latches, loops, undriven and
+# multiply driven nets, also in logic that no output reads (--portable)
+elab_run = $(SYNTH) lint --top $(1) --rules chip --no-latches --portable $(foreach f,$(3),--ours $(f)) -f $(2)
 
 .PHONY: tool-check
 tool-check:
