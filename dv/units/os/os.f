@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/anm_os_pair_sum.v
+rtl/anm_os_window.v
+rtl/anm_os_select.v
+rtl/anm_os.v
+rtl/checkers/anm_os_chk.sv
+dv/units/os/tb_anm_os.sv

@@ -1,0 +1,259 @@
+// Rank select and k'-smallest sum of one look
+//
+// A training entry is a live slot whose distance from the lead column falls
+// outside the guard band and CUT. A running count over the sorted slots ranks
+// the training entries, so the one ranked k' is the k'-th smallest value and
+// those ranked up to k' make the sum. The count, the pick and a seven-level
+// adder tree take five stages, and the last one holds its result until the
+// next CUT.
+
+`include "anm_defs.vh"
+
+module anm_os_select #(
+    parameter DATA_W = `ANM_POWER_W,
+    parameter SLOTS  = 2 * `ANM_MAX_TR + 2 * `ANM_MAX_GR + 1,
+    parameter TAG_W  = 7,
+    parameter CNT_W  = `ANM_NIDX_W,
+    parameter SUM_W  = `ANM_CMLD_W
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    clear,
+    input  wire                    in_valid,
+    input  wire [       TAG_W-1:0] in_tag,
+    input  wire [       CNT_W-1:0] in_n,
+    input  wire [       CNT_W-1:0] in_kp,
+    input  wire [       TAG_W-1:0] train_end,
+    input  wire [       TAG_W-1:0] guard_end,
+    input  wire [SLOTS*DATA_W-1:0] value_flat,
+    input  wire [ SLOTS*TAG_W-1:0] tag_flat,
+    input  wire [       SLOTS-1:0] live,
+    output reg                     out_valid_reg,
+    output reg  [      DATA_W-1:0] kth_reg,
+    output reg  [       CNT_W-1:0] n_reg,
+    output reg  [       CNT_W-1:0] kp_reg,
+    output reg  [       SUM_W-1:0] sum_reg
+);
+
+  localparam LEVELS = $clog2(SLOTS);
+
+  // Adder tree shape, two levels a stage after the first
+  localparam C1 = (SLOTS + 1) / 2;
+  localparam C2 = (C1 + 1) / 2;
+  localparam C3 = (C2 + 1) / 2;
+  localparam C4 = (C3 + 1) / 2;
+  localparam C5 = (C4 + 1) / 2;
+  localparam C6 = (C5 + 1) / 2;
+  localparam C7 = (C6 + 1) / 2;
+  localparam W1 = (DATA_W + 1 < SUM_W) ? DATA_W + 1 : SUM_W;
+  localparam W2 = (DATA_W + 2 < SUM_W) ? DATA_W + 2 : SUM_W;
+  localparam W3 = (DATA_W + 3 < SUM_W) ? DATA_W + 3 : SUM_W;
+  localparam W4 = (DATA_W + 4 < SUM_W) ? DATA_W + 4 : SUM_W;
+  localparam W5 = (DATA_W + 5 < SUM_W) ? DATA_W + 5 : SUM_W;
+  localparam W6 = (DATA_W + 6 < SUM_W) ? DATA_W + 6 : SUM_W;
+
+  genvar i;
+  genvar level;
+  integer                              slot;
+
+  // Stage 1: training entries and their rank
+  wire    [                 SLOTS-1:0] train;
+  wire    [(LEVELS+1)*SLOTS*CNT_W-1:0] rank;
+
+  generate
+    for (i = 0; i < SLOTS; i = i + 1) begin : g_train
+      wire [TAG_W-1:0] offset = in_tag - tag_flat[i*TAG_W+:TAG_W];
+      assign train[i] = live[i] & ((offset < train_end) | (offset > guard_end));
+      assign rank[i*CNT_W+:CNT_W] = {{(CNT_W - 1) {1'b0}}, train[i]};
+    end
+
+    for (level = 0; level < LEVELS; level = level + 1) begin : g_rank
+      for (i = 0; i < SLOTS; i = i + 1) begin : g_slot
+        if (i >= (1 << level)) begin : g_add
+          assign rank[((level+1)*SLOTS+i)*CNT_W+:CNT_W] =
+              rank[(level*SLOTS+i)*CNT_W+:CNT_W] + rank[(level*SLOTS+i-(1<<level))*CNT_W+:CNT_W];
+        end else begin : g_pass
+          assign rank[((level+1)*SLOTS+i)*CNT_W+:CNT_W] = rank[(level*SLOTS+i)*CNT_W+:CNT_W];
+        end
+      end
+    end
+  endgenerate
+
+  reg                    s1_valid_reg;
+  reg [SLOTS*DATA_W-1:0] s1_value_reg;
+  reg [ SLOTS*CNT_W-1:0] s1_rank_reg;
+  reg [       SLOTS-1:0] s1_train_reg;
+  reg [       CNT_W-1:0] s1_n_reg;
+  reg [       CNT_W-1:0] s1_kp_reg;
+
+  always @(posedge clk) begin
+    s1_value_reg <= value_flat;
+    s1_rank_reg  <= rank[LEVELS*SLOTS*CNT_W+:SLOTS*CNT_W];
+    s1_train_reg <= train;
+    s1_n_reg     <= in_n;
+    s1_kp_reg    <= in_kp;
+  end
+
+  // Stage 2: pick rank k', mask ranks above k', first adder level
+  reg  [      DATA_W-1:0] kth;
+  wire [SLOTS*DATA_W-1:0] kept_flat;
+  wire [       SLOTS-1:0] pick;
+  wire [       C1*W1-1:0] level1;
+
+  generate
+    for (i = 0; i < SLOTS; i = i + 1) begin : g_pick
+      wire [CNT_W-1:0] entry_rank = s1_rank_reg[i*CNT_W+:CNT_W];
+      assign pick[i] = s1_train_reg[i] & (entry_rank == s1_kp_reg);
+      assign kept_flat[i*DATA_W+:DATA_W] =
+          (s1_train_reg[i] & (entry_rank <= s1_kp_reg)) ? s1_value_reg[i*DATA_W+:DATA_W] : {DATA_W{1'b0}};
+    end
+  endgenerate
+
+  always @* begin
+    kth = {DATA_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      kth = kth | ({DATA_W{pick[slot]}} & s1_value_reg[slot*DATA_W+:DATA_W]);
+    end
+  end
+
+  anm_os_pair_sum #(
+      .IN_COUNT(SLOTS),
+      .IN_W    (DATA_W),
+      .OUT_W   (W1)
+  ) u_level1 (
+      .in_flat (kept_flat),
+      .out_flat(level1)
+  );
+
+  reg              s2_valid_reg;
+  reg [ C1*W1-1:0] s2_sum_reg;
+  reg [DATA_W-1:0] s2_kth_reg;
+  reg [ CNT_W-1:0] s2_n_reg;
+  reg [ CNT_W-1:0] s2_kp_reg;
+
+  always @(posedge clk) begin
+    s2_sum_reg <= level1;
+    s2_kth_reg <= kth;
+    s2_n_reg   <= s1_n_reg;
+    s2_kp_reg  <= s1_kp_reg;
+  end
+
+  // Stage 3: levels 2 and 3
+  wire [C2*W2-1:0] level2;
+  wire [C3*W3-1:0] level3;
+
+  anm_os_pair_sum #(
+      .IN_COUNT(C1),
+      .IN_W    (W1),
+      .OUT_W   (W2)
+  ) u_level2 (
+      .in_flat (s2_sum_reg),
+      .out_flat(level2)
+  );
+
+  anm_os_pair_sum #(
+      .IN_COUNT(C2),
+      .IN_W    (W2),
+      .OUT_W   (W3)
+  ) u_level3 (
+      .in_flat (level2),
+      .out_flat(level3)
+  );
+
+  reg              s3_valid_reg;
+  reg [ C3*W3-1:0] s3_sum_reg;
+  reg [DATA_W-1:0] s3_kth_reg;
+  reg [ CNT_W-1:0] s3_n_reg;
+  reg [ CNT_W-1:0] s3_kp_reg;
+
+  always @(posedge clk) begin
+    s3_sum_reg <= level3;
+    s3_kth_reg <= s2_kth_reg;
+    s3_n_reg   <= s2_n_reg;
+    s3_kp_reg  <= s2_kp_reg;
+  end
+
+  // Stage 4: levels 4 and 5
+  wire [C4*W4-1:0] level4;
+  wire [C5*W5-1:0] level5;
+
+  anm_os_pair_sum #(
+      .IN_COUNT(C3),
+      .IN_W    (W3),
+      .OUT_W   (W4)
+  ) u_level4 (
+      .in_flat (s3_sum_reg),
+      .out_flat(level4)
+  );
+
+  anm_os_pair_sum #(
+      .IN_COUNT(C4),
+      .IN_W    (W4),
+      .OUT_W   (W5)
+  ) u_level5 (
+      .in_flat (level4),
+      .out_flat(level5)
+  );
+
+  reg              s4_valid_reg;
+  reg [ C5*W5-1:0] s4_sum_reg;
+  reg [DATA_W-1:0] s4_kth_reg;
+  reg [ CNT_W-1:0] s4_n_reg;
+  reg [ CNT_W-1:0] s4_kp_reg;
+
+  always @(posedge clk) begin
+    s4_sum_reg <= level5;
+    s4_kth_reg <= s3_kth_reg;
+    s4_n_reg   <= s3_n_reg;
+    s4_kp_reg  <= s3_kp_reg;
+  end
+
+  // Stage 5: levels 6 and 7, held until the next CUT
+  wire [C6*W6-1:0] level6;
+  wire [C7*SUM_W-1:0] level7;
+
+  anm_os_pair_sum #(
+      .IN_COUNT(C5),
+      .IN_W    (W5),
+      .OUT_W   (W6)
+  ) u_level6 (
+      .in_flat (s4_sum_reg),
+      .out_flat(level6)
+  );
+
+  anm_os_pair_sum #(
+      .IN_COUNT(C6),
+      .IN_W    (W6),
+      .OUT_W   (SUM_W)
+  ) u_level7 (
+      .in_flat (level6),
+      .out_flat(level7)
+  );
+
+  always @(posedge clk) begin
+    if (s4_valid_reg) begin
+      sum_reg <= level7;
+      kth_reg <= s4_kth_reg;
+      n_reg   <= s4_n_reg;
+      kp_reg  <= s4_kp_reg;
+    end
+  end
+
+  // Stage valids
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      s1_valid_reg  <= 1'b0;
+      s2_valid_reg  <= 1'b0;
+      s3_valid_reg  <= 1'b0;
+      s4_valid_reg  <= 1'b0;
+      out_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg  <= in_valid;
+      s2_valid_reg  <= s1_valid_reg;
+      s3_valid_reg  <= s2_valid_reg;
+      s4_valid_reg  <= s3_valid_reg;
+      out_valid_reg <= s4_valid_reg;
+    end
+  end
+
+endmodule
