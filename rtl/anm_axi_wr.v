@@ -1,0 +1,529 @@
+// AXI4 write master for the map writer and gather
+//
+// Map rows and gather requests each have a splitter and a beat buffer. A
+// burst is offered to AW only when every one of its beats is already in its
+// source buffer, so W never waits for data once AW is out. Bursts of the two
+// sources alternate when both are ready. W follows AW order, and since there
+// is one AWID the B responses come back in that order too, which lets one
+// queue tell each B its address, its source and whether it ends a request.
+
+`include "anm_defs.vh"
+
+module anm_axi_wr #(
+    parameter MAX_OUTSTANDING = `ANM_MAX_OUTSTANDING,
+    parameter BUF_BEATS       = 32,
+    parameter REQ_DEPTH       = 4
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [  `ANM_JOB_W-1:0] job_cfg,
+    input  wire                    job_clear,
+    input  wire                    unwind,
+    // Map words from integ
+    input  wire                    map_valid,
+    output wire                    map_ready,
+    input  wire [ `ANM_WORD_W-1:0] map_word,
+    input  wire [ `ANM_LOOK_W-1:0] map_look,
+    input  wire                    map_row_end,
+    output wire                    map_row_ack,
+    // Gather writes
+    input  wire                    gw_req_valid,
+    output wire                    gw_req_ready,
+    input  wire [ `ANM_ADDR_W-1:0] gw_req_addr,
+    input  wire [`ANM_BEATS_W-1:0] gw_req_beats,
+    input  wire                    gw_data_valid,
+    output wire                    gw_data_ready,
+    input  wire [ `ANM_DATA_W-1:0] gw_data,
+    output wire                    gw_ack,
+    // AXI write address
+    output wire                    m_axi_awvalid,
+    input  wire                    m_axi_awready,
+    output wire [   `ANM_ID_W-1:0] m_axi_awid,
+    output wire [ `ANM_ADDR_W-1:0] m_axi_awaddr,
+    output wire [  `ANM_LEN_W-1:0] m_axi_awlen,
+    output wire [             2:0] m_axi_awsize,
+    output wire [             1:0] m_axi_awburst,
+    output wire [             3:0] m_axi_awcache,
+    output wire [             2:0] m_axi_awprot,
+    // AXI write data
+    output wire                    m_axi_wvalid,
+    input  wire                    m_axi_wready,
+    output wire [ `ANM_DATA_W-1:0] m_axi_wdata,
+    output wire [ `ANM_STRB_W-1:0] m_axi_wstrb,
+    output wire                    m_axi_wlast,
+    // AXI write response
+    input  wire                    m_axi_bvalid,
+    output wire                    m_axi_bready,
+    input  wire [   `ANM_ID_W-1:0] m_axi_bid,
+    input  wire [             1:0] m_axi_bresp,
+    // Status
+    output wire                    err_valid,
+    output wire [             1:0] err_resp,
+    output wire [ `ANM_ADDR_W-1:0] err_addr,
+    output wire                    err_source,
+    output wire [ `ANM_OUTS_W-1:0] outstanding,
+    output wire                    idle
+);
+
+  localparam LEN_W = 5;
+  localparam SRC_MAP = 1'b0;
+  localparam SRC_GATHER = 1'b1;
+  localparam BUF_COUNT_W = $clog2(BUF_BEATS + 4);
+  localparam REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
+  localparam QUEUE_COUNT_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam REQ_W = `ANM_ADDR_W + `ANM_BEATS_W;
+  localparam MAP_W = `ANM_DATA_W + 3;
+  localparam WQ_W = 1 + LEN_W;
+  localparam BQ_W = `ANM_ADDR_W + 2;
+  localparam AVAIL_W = BUF_COUNT_W + 1;
+  localparam [31:0] MAX_WORD = MAX_OUTSTANDING;
+  localparam [`ANM_OUTS_W-1:0] OUTS_LIMIT = MAX_WORD[`ANM_OUTS_W-1:0];
+  localparam [`ANM_OUTS_W-1:0] OUTS_ONE = 1;
+
+  reg live_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_reg <= 1'b0;
+    end else begin
+      live_reg <= 1'b1;
+    end
+  end
+
+  // Queued requests and splitters go at once on unwind. Buffered beats stay
+  // until every burst already granted has sent its W beats.
+  wire wq_valid;
+  wire flush_req = job_clear || unwind;
+  wire flush_data = job_clear || (unwind && !wq_valid);
+  wire take_in = live_reg && !job_clear;
+
+  // Map packer
+  wire mp_req_valid;
+  wire mp_req_ready;
+  wire [`ANM_ADDR_W-1:0] mp_req_addr;
+  wire [`ANM_BEATS_W-1:0] mp_req_beats;
+  wire mp_beat_valid;
+  wire mp_beat_ready;
+  wire [`ANM_DATA_W-1:0] mp_beat_data;
+  wire [2:0] mp_beat_words;
+  wire mp_busy;
+  wire pack_ready;
+
+  assign map_ready = take_in && pack_ready;
+
+  anm_map_pack u_pack (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_cfg    (job_cfg),
+      .job_clear  (job_clear),
+      .flush      (unwind),
+      .drop       (unwind || !take_in),
+      .map_valid  (map_valid && take_in),
+      .map_ready  (pack_ready),
+      .map_word   (map_word),
+      .map_row_end(map_row_end),
+      .req_valid  (mp_req_valid),
+      .req_ready  (mp_req_ready),
+      .req_addr   (mp_req_addr),
+      .req_beats  (mp_req_beats),
+      .beat_valid (mp_beat_valid),
+      .beat_ready (mp_beat_ready),
+      .beat_data  (mp_beat_data),
+      .beat_words (mp_beat_words),
+      .busy       (mp_busy)
+  );
+
+  // The look tag is checked against the packer's own count
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`ANM_LOOK_W-1:0] look_tag = map_look;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Request queues
+  wire mq_valid;
+  wire [REQ_W-1:0] mq_head;
+  wire gq_valid;
+  wire [REQ_W-1:0] gq_head;
+  wire gq_in_ready;
+  wire sm_cmd_ready;
+  wire sg_cmd_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REQ_COUNT_W-1:0] mq_count;
+  wire [REQ_COUNT_W-1:0] gq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  anm_fifo #(
+      .WIDTH  (REQ_W),
+      .DEPTH  (REQ_DEPTH),
+      .COUNT_W(REQ_COUNT_W)
+  ) u_map_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush_req),
+      .in_valid (mp_req_valid),
+      .in_ready (mp_req_ready),
+      .in_data  ({mp_req_addr, mp_req_beats}),
+      .out_valid(mq_valid),
+      .out_ready(sm_cmd_ready),
+      .out_data (mq_head),
+      .count    (mq_count)
+  );
+
+  // Gather requests are taken and dropped while unwinding
+  assign gw_req_ready = take_in && (unwind || gq_in_ready);
+
+  anm_fifo #(
+      .WIDTH  (REQ_W),
+      .DEPTH  (REQ_DEPTH),
+      .COUNT_W(REQ_COUNT_W)
+  ) u_gather_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush_req),
+      .in_valid (gw_req_valid && take_in && !unwind),
+      .in_ready (gq_in_ready),
+      .in_data  ({gw_req_addr, gw_req_beats}),
+      .out_valid(gq_valid),
+      .out_ready(sg_cmd_ready),
+      .out_data (gq_head),
+      .count    (gq_count)
+  );
+
+  // Splitters
+  wire sm_valid;
+  wire sm_take;
+  wire [`ANM_ADDR_W-1:0] sm_addr;
+  wire [LEN_W-1:0] sm_beats;
+  wire sm_last;
+  wire sg_valid;
+  wire sg_take;
+  wire [`ANM_ADDR_W-1:0] sg_addr;
+  wire [LEN_W-1:0] sg_beats;
+  wire sg_last;
+
+  anm_axi_split #(
+      .SINGLE_MAX(`ANM_BURST_BEATS),
+      .MAX_BEATS (`ANM_BURST_BEATS),
+      .LEN_W     (LEN_W)
+  ) u_split_map (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush_req),
+      .cmd_valid  (mq_valid),
+      .cmd_ready  (sm_cmd_ready),
+      .cmd_addr   (mq_head[`ANM_BEATS_W+:`ANM_ADDR_W]),
+      .cmd_beats  (mq_head[`ANM_BEATS_W-1:0]),
+      .burst_valid(sm_valid),
+      .burst_take (sm_take),
+      .burst_addr (sm_addr),
+      .burst_beats(sm_beats),
+      .burst_last (sm_last)
+  );
+
+  anm_axi_split #(
+      .SINGLE_MAX(`ANM_BURST_BEATS),
+      .MAX_BEATS (`ANM_BURST_BEATS),
+      .LEN_W     (LEN_W)
+  ) u_split_gather (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush_req),
+      .cmd_valid  (gq_valid),
+      .cmd_ready  (sg_cmd_ready),
+      .cmd_addr   (gq_head[`ANM_BEATS_W+:`ANM_ADDR_W]),
+      .cmd_beats  (gq_head[`ANM_BEATS_W-1:0]),
+      .burst_valid(sg_valid),
+      .burst_take (sg_take),
+      .burst_addr (sg_addr),
+      .burst_beats(sg_beats),
+      .burst_last (sg_last)
+  );
+
+  // Beat buffers
+  wire mb_out_valid;
+  wire mb_pop;
+  wire [MAP_W-1:0] mb_head;
+  wire gb_in_ready;
+  wire gb_out_valid;
+  wire gb_pop;
+  wire [`ANM_DATA_W-1:0] gb_head;
+  wire [BUF_COUNT_W-1:0] mb_count;
+  wire [BUF_COUNT_W-1:0] gb_count;
+
+  anm_fifo #(
+      .WIDTH  (MAP_W),
+      .DEPTH  (BUF_BEATS),
+      .COUNT_W(BUF_COUNT_W)
+  ) u_map_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush_data),
+      .in_valid (mp_beat_valid),
+      .in_ready (mp_beat_ready),
+      .in_data  ({mp_beat_words, mp_beat_data}),
+      .out_valid(mb_out_valid),
+      .out_ready(mb_pop),
+      .out_data (mb_head),
+      .count    (mb_count)
+  );
+
+  assign gw_data_ready = take_in && (unwind || gb_in_ready);
+
+  anm_fifo #(
+      .WIDTH  (`ANM_DATA_W),
+      .DEPTH  (BUF_BEATS),
+      .COUNT_W(BUF_COUNT_W)
+  ) u_gather_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush_data),
+      .in_valid (gw_data_valid && take_in && !unwind),
+      .in_ready (gb_in_ready),
+      .in_data  (gw_data),
+      .out_valid(gb_out_valid),
+      .out_ready(gb_pop),
+      .out_data (gb_head),
+      .count    (gb_count)
+  );
+
+  wire mb_push = mp_beat_valid && mp_beat_ready;
+  wire gb_push = gw_data_valid && take_in && !unwind && gb_in_ready;
+
+  // AW arbitration, beats buffered but not yet granted
+  reg [AVAIL_W-1:0] map_avail_reg;
+  reg [AVAIL_W-1:0] gather_avail_reg;
+  reg awvalid_reg;
+  reg [`ANM_ADDR_W-1:0] awaddr_reg;
+  reg [`ANM_LEN_W-1:0] awlen_reg;
+  reg prefer_gather_reg;
+  reg [`ANM_OUTS_W-1:0] granted_reg;
+  reg [`ANM_OUTS_W-1:0] outstanding_reg;
+
+  wire aw_fire = awvalid_reg && m_axi_awready;
+  wire aw_free = !awvalid_reg || m_axi_awready;
+  wire b_fire = m_axi_bvalid && m_axi_bready;
+  wire can_issue = aw_free && (granted_reg < OUTS_LIMIT) && !unwind;
+  wire [AVAIL_W-1:0] sm_need = {{(AVAIL_W - LEN_W) {1'b0}}, sm_beats};
+  wire [AVAIL_W-1:0] sg_need = {{(AVAIL_W - LEN_W) {1'b0}}, sg_beats};
+  wire want_map = sm_valid && (map_avail_reg >= sm_need);
+  wire want_gather = sg_valid && (gather_avail_reg >= sg_need);
+  wire grant_gather = can_issue && want_gather && (prefer_gather_reg || !want_map);
+  wire grant_map = can_issue && want_map && !grant_gather;
+  wire grant = grant_map || grant_gather;
+  wire [`ANM_ADDR_W-1:0] grant_addr = grant_gather ? sg_addr : sm_addr;
+  wire [LEN_W-1:0] grant_beats = grant_gather ? sg_beats : sm_beats;
+  wire grant_last = grant_gather ? sg_last : sm_last;
+
+  assign sm_take = grant_map;
+  assign sg_take = grant_gather;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_data) begin
+      map_avail_reg    <= {AVAIL_W{1'b0}};
+      gather_avail_reg <= {AVAIL_W{1'b0}};
+    end else begin
+      map_avail_reg <= map_avail_reg + {{(AVAIL_W - 1) {1'b0}}, mb_push} -
+                       (grant_map ? sm_need : {AVAIL_W{1'b0}});
+      gather_avail_reg <= gather_avail_reg + {{(AVAIL_W - 1) {1'b0}}, gb_push} -
+                          (grant_gather ? sg_need : {AVAIL_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      awvalid_reg       <= 1'b0;
+      prefer_gather_reg <= 1'b0;
+      granted_reg       <= {`ANM_OUTS_W{1'b0}};
+      outstanding_reg   <= {`ANM_OUTS_W{1'b0}};
+    end else begin
+      if (grant) begin
+        awvalid_reg       <= 1'b1;
+        prefer_gather_reg <= grant_map;
+      end else if (m_axi_awready) begin
+        awvalid_reg <= 1'b0;
+      end
+      granted_reg <= granted_reg + (grant ? OUTS_ONE : {`ANM_OUTS_W{1'b0}}) -
+                     (b_fire ? OUTS_ONE : {`ANM_OUTS_W{1'b0}});
+      outstanding_reg <= outstanding_reg + (aw_fire ? OUTS_ONE : {`ANM_OUTS_W{1'b0}}) -
+                         (b_fire ? OUTS_ONE : {`ANM_OUTS_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant) begin
+      awaddr_reg <= grant_addr;
+      awlen_reg  <= {{(`ANM_LEN_W - LEN_W) {1'b0}}, grant_beats - 1'b1};
+    end
+  end
+
+  // W order and B order queues, both in grant order
+  wire [         WQ_W-1:0] wq_head;
+  wire                     wq_pop;
+  wire                     bq_valid;
+  wire [         BQ_W-1:0] bq_head;
+  // Both queues hold every granted burst, so neither ever refuses a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     wq_in_ready;
+  wire                     bq_in_ready;
+  wire [QUEUE_COUNT_W-1:0] wq_count;
+  wire [QUEUE_COUNT_W-1:0] bq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  anm_fifo #(
+      .WIDTH  (WQ_W),
+      .DEPTH  (MAX_OUTSTANDING),
+      .COUNT_W(QUEUE_COUNT_W)
+  ) u_w_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (job_clear),
+      .in_valid (grant),
+      .in_ready (wq_in_ready),
+      .in_data  ({grant_gather, grant_beats}),
+      .out_valid(wq_valid),
+      .out_ready(wq_pop),
+      .out_data (wq_head),
+      .count    (wq_count)
+  );
+
+  anm_fifo #(
+      .WIDTH  (BQ_W),
+      .DEPTH  (MAX_OUTSTANDING),
+      .COUNT_W(QUEUE_COUNT_W)
+  ) u_b_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (job_clear),
+      .in_valid (grant),
+      .in_ready (bq_in_ready),
+      .in_data  ({grant_gather, grant_last, grant_addr}),
+      .out_valid(bq_valid),
+      .out_ready(b_fire),
+      .out_data (bq_head),
+      .count    (bq_count)
+  );
+
+  // W channel
+  reg wvalid_reg;
+  reg [`ANM_DATA_W-1:0] wdata_reg;
+  reg [`ANM_STRB_W-1:0] wstrb_reg;
+  reg wlast_reg;
+  reg [LEN_W-1:0] wbeat_reg;
+  reg [`ANM_OUTS_W-1:0] aw_ahead_reg;
+
+  wire w_gather = wq_head[LEN_W];
+  wire [LEN_W-1:0] w_len = wq_head[LEN_W-1:0];
+  wire w_src_valid = w_gather ? gb_out_valid : mb_out_valid;
+  // A burst's first W beat waits for its AW handshake, which some slaves
+  // and interconnects need even though AXI allows W first
+  wire w_start = (wbeat_reg == {LEN_W{1'b0}});
+  wire w_allowed = !w_start || (aw_ahead_reg != {`ANM_OUTS_W{1'b0}});
+  wire w_go = wq_valid && w_src_valid && w_allowed && (!wvalid_reg || m_axi_wready);
+  wire w_end = (wbeat_reg + 1'b1 == w_len);
+  wire [2:0] map_words = mb_head[`ANM_DATA_W+:3];
+
+  // Strobes of a map beat cover the words present, four bytes each
+  reg [`ANM_STRB_W-1:0] map_strb;
+  integer lane;
+  always @(*) begin
+    for (lane = 0; lane < `ANM_LANES; lane = lane + 1) begin
+      map_strb[4*lane+:4] = ((map_words == 3'd0) || (lane < map_words)) ? 4'hF : 4'h0;
+    end
+  end
+
+  assign mb_pop = w_go && !w_gather;
+  assign gb_pop = w_go && w_gather;
+  assign wq_pop = w_go && w_end;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      wvalid_reg   <= 1'b0;
+      wbeat_reg    <= {LEN_W{1'b0}};
+      aw_ahead_reg <= {`ANM_OUTS_W{1'b0}};
+    end else begin
+      aw_ahead_reg <= aw_ahead_reg + (aw_fire ? OUTS_ONE : {`ANM_OUTS_W{1'b0}}) -
+                      ((w_go && w_start) ? OUTS_ONE : {`ANM_OUTS_W{1'b0}});
+      if (w_go) begin
+        wvalid_reg <= 1'b1;
+        wbeat_reg  <= w_end ? {LEN_W{1'b0}} : wbeat_reg + 1'b1;
+      end else if (m_axi_wready) begin
+        wvalid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_go) begin
+      wdata_reg <= w_gather ? gb_head : mb_head[`ANM_DATA_W-1:0];
+      wstrb_reg <= w_gather ? {`ANM_STRB_W{1'b1}} : map_strb;
+      wlast_reg <= w_end;
+    end
+  end
+
+  // B responses, acknowledgements and errors
+  reg                    map_ack_reg;
+  reg                    gather_ack_reg;
+  reg                    err_valid_reg;
+  reg  [            1:0] err_resp_reg;
+  reg  [`ANM_ADDR_W-1:0] err_addr_reg;
+  reg                    err_source_reg;
+
+  wire                   b_gather = bq_head[`ANM_ADDR_W+1];
+  wire                   b_last = bq_head[`ANM_ADDR_W];
+  wire                   b_bad = b_fire && bq_valid && m_axi_bresp[1];
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      map_ack_reg    <= 1'b0;
+      gather_ack_reg <= 1'b0;
+      err_valid_reg  <= 1'b0;
+    end else begin
+      map_ack_reg    <= b_fire && bq_valid && b_last && (b_gather == SRC_MAP);
+      gather_ack_reg <= b_fire && bq_valid && b_last && (b_gather == SRC_GATHER);
+      err_valid_reg  <= b_bad;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_bad) begin
+      err_resp_reg   <= m_axi_bresp;
+      err_addr_reg   <= bq_head[`ANM_ADDR_W-1:0];
+      err_source_reg <= b_gather;
+    end
+  end
+
+  // The single AWID makes BID carry nothing
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`ANM_ID_W-1:0] bid_unused = m_axi_bid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Outputs
+  assign map_row_ack = map_ack_reg;
+  assign gw_ack = gather_ack_reg;
+
+  // Gated by the reset itself, so nothing is offered in the first reset cycle
+  assign m_axi_awvalid = awvalid_reg && rst_n;
+  assign m_axi_awid = `ANM_AWID;
+  assign m_axi_awaddr = awaddr_reg;
+  assign m_axi_awlen = awlen_reg;
+  assign m_axi_awsize = `ANM_AXI_SIZE_32B;
+  assign m_axi_awburst = `ANM_AXI_BURST_INCR;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot = 3'b000;
+  assign m_axi_wvalid = wvalid_reg && rst_n;
+  assign m_axi_wdata = wdata_reg;
+  assign m_axi_wstrb = wstrb_reg;
+  assign m_axi_wlast = wlast_reg;
+  assign m_axi_bready = live_reg && rst_n;
+
+  assign err_valid = err_valid_reg;
+  assign err_resp = err_resp_reg;
+  assign err_addr = err_addr_reg;
+  assign err_source = err_source_reg;
+  assign outstanding = outstanding_reg;
+  assign idle = !awvalid_reg && (granted_reg == {`ANM_OUTS_W{1'b0}}) && !wq_valid &&
+                !wvalid_reg && !mq_valid && !gq_valid && !sm_valid && !sg_valid &&
+                (mb_count == {BUF_COUNT_W{1'b0}}) && (gb_count == {BUF_COUNT_W{1'b0}}) &&
+                (map_avail_reg == {AVAIL_W{1'b0}}) &&
+                (gather_avail_reg == {AVAIL_W{1'b0}}) && !mp_busy;
+
+endmodule
