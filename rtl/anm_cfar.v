@@ -166,7 +166,10 @@ module anm_cfar #(
   wire [                   `ANM_SLOTS-1:0] sc_prev_mask;
   wire [                   `ANM_SLOTS-1:0] sc_next_mask;
   wire                                     scan_done;
+  // Read by the bound job-end checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                                     rb_slots_free;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                     rb_idle;
   wire                                     det_room;
 
@@ -229,9 +232,6 @@ module anm_cfar #(
   wire                                     gth_overflow;
   wire                                     gth_frame_done;
   wire                                     gth_idle;
-
-  // The sorted-window unit is not in this build, so decide sees no os bundle
-  assign os_look = {`ANM_MAX_LOOKS * `ANM_OS_LOOK_W{1'b0}};
 
   anm_regs u_regs (
       .clk            (clk),
@@ -465,6 +465,23 @@ module anm_cfar #(
       .ws_fp_cur    (ws_fp_cur),
       .ws_fp_next   (ws_fp_next),
       .ws_fp_valid  (ws_fp_valid)
+  );
+
+  anm_os u_os (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_cfg      (job_cfg),
+      .job_clear    (job_clear),
+      .kp_wr_en     (kp_wr_en),
+      .kp_wr_addr   (kp_wr_addr),
+      .kp_wr_data   (kp_wr_data),
+      .sc_valid     (sc_valid),
+      .sc_first     (sc_first),
+      .sc_last      (sc_last),
+      .sc_lead_col  (sc_lead_col),
+      .sc_lead_valid(sc_lead_valid),
+      .sc_lead_data (sc_lead_data),
+      .os_look      (os_look)
   );
 
   anm_decide u_decide (
