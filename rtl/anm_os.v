@@ -50,9 +50,9 @@ module anm_os #(
   // most 73
   localparam TAG_W = 7;
 
-  // Stage plan: four entry stages, DELAY stages, two in the window, five in
+  // Stage plan: four entry stages, DELAY stages, two in the window, six in
   // the select
-  localparam DELAY = `ANM_CELL_LATENCY - 11;
+  localparam DELAY = `ANM_CELL_LATENCY - 12;
 
   // Lead bundle: first, lead valid, column, data
   localparam LEAD_W = 2 + COL_W + BUS_W;

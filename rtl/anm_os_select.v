@@ -3,9 +3,9 @@
 // A training entry is a live slot whose distance from the lead column falls
 // outside the guard band and CUT. A running count over the sorted slots ranks
 // the training entries, so the one ranked k' is the k'-th smallest value and
-// those ranked up to k' make the sum. The count, the pick and a seven-level
-// adder tree take five stages, and the last one holds its result until the
-// next CUT.
+// those ranked up to k' make the sum. The count and the pick take a stage
+// each, and the seven-level adder tree takes four more, at most two levels a stage.
+// The last stage holds its result until the next CUT.
 
 `include "anm_defs.vh"
 
@@ -37,7 +37,7 @@ module anm_os_select #(
 
   localparam LEVELS = $clog2(SLOTS);
 
-  // Adder tree shape, two levels a stage after the first
+  // Adder tree shape
   localparam C1 = (SLOTS + 1) / 2;
   localparam C2 = (C1 + 1) / 2;
   localparam C3 = (C2 + 1) / 2;
@@ -94,11 +94,10 @@ module anm_os_select #(
     s1_kp_reg    <= in_kp;
   end
 
-  // Stage 2: pick rank k', mask ranks above k', first adder level
+  // Stage 2: pick rank k', mask ranks above k'
   reg  [      DATA_W-1:0] kth;
   wire [SLOTS*DATA_W-1:0] kept_flat;
   wire [       SLOTS-1:0] pick;
-  wire [       C1*W1-1:0] level1;
 
   generate
     for (i = 0; i < SLOTS; i = i + 1) begin : g_pick
@@ -116,126 +115,142 @@ module anm_os_select #(
     end
   end
 
+  reg                    s2_valid_reg;
+  reg [SLOTS*DATA_W-1:0] s2_kept_reg;
+  reg [      DATA_W-1:0] s2_kth_reg;
+  reg [       CNT_W-1:0] s2_n_reg;
+  reg [       CNT_W-1:0] s2_kp_reg;
+
+  always @(posedge clk) begin
+    s2_kept_reg <= kept_flat;
+    s2_kth_reg  <= kth;
+    s2_n_reg    <= s1_n_reg;
+    s2_kp_reg   <= s1_kp_reg;
+  end
+
+  // Stage 3: levels 1 and 2
+  wire [C1*W1-1:0] level1;
+  wire [C2*W2-1:0] level2;
+
   anm_os_pair_sum #(
       .IN_COUNT(SLOTS),
       .IN_W    (DATA_W),
       .OUT_W   (W1)
   ) u_level1 (
-      .in_flat (kept_flat),
+      .in_flat (s2_kept_reg),
       .out_flat(level1)
   );
-
-  reg              s2_valid_reg;
-  reg [ C1*W1-1:0] s2_sum_reg;
-  reg [DATA_W-1:0] s2_kth_reg;
-  reg [ CNT_W-1:0] s2_n_reg;
-  reg [ CNT_W-1:0] s2_kp_reg;
-
-  always @(posedge clk) begin
-    s2_sum_reg <= level1;
-    s2_kth_reg <= kth;
-    s2_n_reg   <= s1_n_reg;
-    s2_kp_reg  <= s1_kp_reg;
-  end
-
-  // Stage 3: levels 2 and 3
-  wire [C2*W2-1:0] level2;
-  wire [C3*W3-1:0] level3;
 
   anm_os_pair_sum #(
       .IN_COUNT(C1),
       .IN_W    (W1),
       .OUT_W   (W2)
   ) u_level2 (
-      .in_flat (s2_sum_reg),
+      .in_flat (level1),
       .out_flat(level2)
   );
+
+  reg              s3_valid_reg;
+  reg [ C2*W2-1:0] s3_sum_reg;
+  reg [DATA_W-1:0] s3_kth_reg;
+  reg [ CNT_W-1:0] s3_n_reg;
+  reg [ CNT_W-1:0] s3_kp_reg;
+
+  always @(posedge clk) begin
+    s3_sum_reg <= level2;
+    s3_kth_reg <= s2_kth_reg;
+    s3_n_reg   <= s2_n_reg;
+    s3_kp_reg  <= s2_kp_reg;
+  end
+
+  // Stage 4: levels 3 and 4
+  wire [C3*W3-1:0] level3;
+  wire [C4*W4-1:0] level4;
 
   anm_os_pair_sum #(
       .IN_COUNT(C2),
       .IN_W    (W2),
       .OUT_W   (W3)
   ) u_level3 (
-      .in_flat (level2),
+      .in_flat (s3_sum_reg),
       .out_flat(level3)
   );
-
-  reg              s3_valid_reg;
-  reg [ C3*W3-1:0] s3_sum_reg;
-  reg [DATA_W-1:0] s3_kth_reg;
-  reg [ CNT_W-1:0] s3_n_reg;
-  reg [ CNT_W-1:0] s3_kp_reg;
-
-  always @(posedge clk) begin
-    s3_sum_reg <= level3;
-    s3_kth_reg <= s2_kth_reg;
-    s3_n_reg   <= s2_n_reg;
-    s3_kp_reg  <= s2_kp_reg;
-  end
-
-  // Stage 4: levels 4 and 5
-  wire [C4*W4-1:0] level4;
-  wire [C5*W5-1:0] level5;
 
   anm_os_pair_sum #(
       .IN_COUNT(C3),
       .IN_W    (W3),
       .OUT_W   (W4)
   ) u_level4 (
-      .in_flat (s3_sum_reg),
+      .in_flat (level3),
       .out_flat(level4)
   );
+
+  reg              s4_valid_reg;
+  reg [ C4*W4-1:0] s4_sum_reg;
+  reg [DATA_W-1:0] s4_kth_reg;
+  reg [ CNT_W-1:0] s4_n_reg;
+  reg [ CNT_W-1:0] s4_kp_reg;
+
+  always @(posedge clk) begin
+    s4_sum_reg <= level4;
+    s4_kth_reg <= s3_kth_reg;
+    s4_n_reg   <= s3_n_reg;
+    s4_kp_reg  <= s3_kp_reg;
+  end
+
+  // Stage 5: levels 5 and 6
+  wire [C5*W5-1:0] level5;
+  wire [C6*W6-1:0] level6;
 
   anm_os_pair_sum #(
       .IN_COUNT(C4),
       .IN_W    (W4),
       .OUT_W   (W5)
   ) u_level5 (
-      .in_flat (level4),
+      .in_flat (s4_sum_reg),
       .out_flat(level5)
   );
-
-  reg              s4_valid_reg;
-  reg [ C5*W5-1:0] s4_sum_reg;
-  reg [DATA_W-1:0] s4_kth_reg;
-  reg [ CNT_W-1:0] s4_n_reg;
-  reg [ CNT_W-1:0] s4_kp_reg;
-
-  always @(posedge clk) begin
-    s4_sum_reg <= level5;
-    s4_kth_reg <= s3_kth_reg;
-    s4_n_reg   <= s3_n_reg;
-    s4_kp_reg  <= s3_kp_reg;
-  end
-
-  // Stage 5: levels 6 and 7, held until the next CUT
-  wire [C6*W6-1:0] level6;
-  wire [C7*SUM_W-1:0] level7;
 
   anm_os_pair_sum #(
       .IN_COUNT(C5),
       .IN_W    (W5),
       .OUT_W   (W6)
   ) u_level6 (
-      .in_flat (s4_sum_reg),
+      .in_flat (level5),
       .out_flat(level6)
   );
+
+  reg              s5_valid_reg;
+  reg [ C6*W6-1:0] s5_sum_reg;
+  reg [DATA_W-1:0] s5_kth_reg;
+  reg [ CNT_W-1:0] s5_n_reg;
+  reg [ CNT_W-1:0] s5_kp_reg;
+
+  always @(posedge clk) begin
+    s5_sum_reg <= level6;
+    s5_kth_reg <= s4_kth_reg;
+    s5_n_reg   <= s4_n_reg;
+    s5_kp_reg  <= s4_kp_reg;
+  end
+
+  // Stage 6: level 7, held until the next CUT
+  wire [C7*SUM_W-1:0] level7;
 
   anm_os_pair_sum #(
       .IN_COUNT(C6),
       .IN_W    (W6),
       .OUT_W   (SUM_W)
   ) u_level7 (
-      .in_flat (level6),
+      .in_flat (s5_sum_reg),
       .out_flat(level7)
   );
 
   always @(posedge clk) begin
-    if (s4_valid_reg) begin
+    if (s5_valid_reg) begin
       sum_reg <= level7;
-      kth_reg <= s4_kth_reg;
-      n_reg   <= s4_n_reg;
-      kp_reg  <= s4_kp_reg;
+      kth_reg <= s5_kth_reg;
+      n_reg   <= s5_n_reg;
+      kp_reg  <= s5_kp_reg;
     end
   end
 
@@ -246,13 +261,15 @@ module anm_os_select #(
       s2_valid_reg  <= 1'b0;
       s3_valid_reg  <= 1'b0;
       s4_valid_reg  <= 1'b0;
+      s5_valid_reg  <= 1'b0;
       out_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg  <= in_valid;
       s2_valid_reg  <= s1_valid_reg;
       s3_valid_reg  <= s2_valid_reg;
       s4_valid_reg  <= s3_valid_reg;
-      out_valid_reg <= s4_valid_reg;
+      s5_valid_reg  <= s4_valid_reg;
+      out_valid_reg <= s5_valid_reg;
     end
   end
 
