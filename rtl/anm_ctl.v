@@ -423,6 +423,8 @@ module anm_ctl #(
   reg [ROW_W-1:0] gen_row_reg;
   reg [FILL_W-1:0] gen_fill_reg;
   reg [ADDR_W-1:0] cell_addr_reg;
+  reg [ADDR_W-1:0] look_rstride_reg;
+  reg from_row_base_reg;
   reg [ADDR_W-1:0] row_addr_reg[0:LOOKS-1];
   reg [ACK_W-1:0] ack_count_reg;
   reg [ACK_W-1:0] ack_need_reg;
@@ -434,7 +436,6 @@ module anm_ctl #(
   wire gen_cube = (gen_phase_reg == P_CUBE);
   wire gen_mapbk = (gen_phase_reg == P_MAPBK);
   wire look_packed_now = packed_reg[gen_look_reg];
-  wire first_cell = (gen_cell_reg == {RANGE_W{1'b0}});
   wire last_cell = (gen_cell_reg == last_cell_reg);
   wire last_look = (gen_look_reg == last_look_reg);
   wire last_row = (gen_row_reg == last_row_reg);
@@ -446,8 +447,7 @@ module anm_ctl #(
 
   // Map rows read back from row d of each look, 2 KB apart
   wire [ADDR_W-1:0] map_row_offset = {{(ADDR_W - ROW_W - 11) {1'b0}}, gen_row_reg, 11'd0};
-  wire [ADDR_W-1:0] cube_addr = (look_packed_now || first_cell) ? row_addr_reg[gen_look_reg] :
-      cell_addr_reg;
+  wire [ADDR_W-1:0] cube_addr = from_row_base_reg ? row_addr_reg[gen_look_reg] : cell_addr_reg;
   wire [ADDR_W-1:0] readback_addr = map_base[gen_look_reg] + map_row_offset;
   wire [`ANM_RTAG_W-1:0] gen_tag;
   assign gen_tag[`ANM_RTAG_SINK] = gen_mapbk ? `ANM_SINK_MAPBK : `ANM_SINK_CUBE;
@@ -458,6 +458,7 @@ module anm_ctl #(
       && (!cmd_valid_reg || rd0_cmd_ready);
   wire look_advance = gen_fire && look_row_done;
   wire row_advance = look_advance && last_look;
+  wire [1:0] next_look = last_look ? 2'd0 : gen_look_reg + 2'd1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -475,7 +476,7 @@ module anm_ctl #(
         gen_cell_reg <= gen_cell_reg + 1'b1;
       end else begin
         gen_cell_reg <= {RANGE_W{1'b0}};
-        gen_look_reg <= last_look ? 2'd0 : gen_look_reg + 2'd1;
+        gen_look_reg <= next_look;
       end
       if (row_advance) begin
         if (gen_cube && cube_fill_last) begin
@@ -498,7 +499,29 @@ module anm_ctl #(
       gen_row_reg <= last_row ? {ROW_W{1'b0}} : gen_row_reg + 1'b1;
     end
     if (gen_fire) begin
-      cell_addr_reg <= cube_addr + rstride[gen_look_reg];
+      cell_addr_reg <= cube_addr + look_rstride_reg;
+    end
+  end
+
+  // The next command's stride and its choice of base (a packed look or the
+  // first cell of a row) are registered with the look and cell they belong
+  // to, which keeps both selects out of the address add. Every command of a
+  // packed look ends its row, so the choice is the last look_row_done.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      from_row_base_reg <= 1'b1;
+    end else if (state_reg == S_CHECK) begin
+      from_row_base_reg <= 1'b1;
+    end else if (gen_fire) begin
+      from_row_base_reg <= look_row_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == S_CHECK) begin
+      look_rstride_reg <= rstride[0];
+    end else if (look_advance) begin
+      look_rstride_reg <= rstride[next_look];
     end
   end
 

@@ -60,8 +60,8 @@ module anm_winsum (
   localparam COL_DELAY = LATENCY - 1 - COL_STAGE;
 
   // Lead bundle fields
-  localparam LEAD_LOOK_W = WORD_W + 1;
-  localparam LEAD_CTL_W = 6 + `ANM_DOPPLER_W + `ANM_RANGE_W;
+  localparam LEAD_LOOK_W = WORD_W + 2;
+  localparam LEAD_CTL_W = 5 + `ANM_DOPPLER_W + `ANM_RANGE_W;
   localparam LEAD_W = LOOKS * LEAD_LOOK_W + LEAD_CTL_W;
 
   // Column bundle fields per look
@@ -150,10 +150,14 @@ module anm_winsum (
   reg  [LOOKS*LEAD_LOOK_W-1:0] lead_looks;
   reg  [      SLOTS*LOOKS-1:0] col_keep;
 
+  // Every look carries its own lead valid, low for a look outside the job,
+  // because one shared bit would fan out to all four range engines.
   always @* begin
     for (look = 0; look < LOOKS; look = look + 1) begin
       lead_looks[look*LEAD_LOOK_W+:LEAD_LOOK_W] = {
-        sc_lead_data[look*WORD_W+:WORD_W] <= censor_reg, sc_lead_data[look*WORD_W+:WORD_W]
+        sc_lead_valid && look_en_reg[look],
+        sc_lead_data[look*WORD_W+:WORD_W] <= censor_reg,
+        sc_lead_data[look*WORD_W+:WORD_W]
       };
     end
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
@@ -177,7 +181,6 @@ module anm_winsum (
       sc_first,
       sc_last,
       sc_frame_last,
-      sc_lead_valid,
       sc_col_valid,
       cut_in_range,
       sc_row,
@@ -348,9 +351,8 @@ module anm_winsum (
   wire engine_first = engine_lead[LEAD_CTL_W-1];
   wire engine_row_last = engine_lead[LEAD_CTL_W-2];
   wire engine_frame_last = engine_lead[LEAD_CTL_W-3];
-  wire engine_lead_valid = engine_lead[LEAD_CTL_W-4];
-  wire engine_col_valid = engine_lead[LEAD_CTL_W-5];
-  wire engine_cut_valid = engine_lead[LEAD_CTL_W-6];
+  wire engine_col_valid = engine_lead[LEAD_CTL_W-4];
+  wire engine_cut_valid = engine_lead[LEAD_CTL_W-5];
   wire [`ANM_DOPPLER_W-1:0] engine_row = engine_lead[`ANM_RANGE_W+:`ANM_DOPPLER_W];
   wire [`ANM_RANGE_W-1:0] engine_col = engine_lead[0+:`ANM_RANGE_W];
 
@@ -382,7 +384,7 @@ module anm_winsum (
           .tap_lag   (tap_lag_reg),
           .lag_at_cut(lag_at_cut_reg),
           .lead_data (lead[WORD_W-1:0]),
-          .lead_valid(engine_lead_valid),
+          .lead_valid(lead[WORD_W+1]),
           .lead_keep (lead[WORD_W]),
           .cut_reg   (cut),
           .next_reg  (next),

@@ -3,67 +3,73 @@
 `include "anm_defs.vh"
 
 module anm_winsum_delay #(
-    parameter WIDTH = 34,
-    parameter DEPTH = 32,
-    parameter LEN_W = 6
+    parameter WIDTH       = 34,
+    parameter DEPTH       = 32,
+    parameter LEN_W       = 6,
+    parameter ZERO_LENGTH = 1
 ) (
     input  wire             clk,
     input  wire             step,
     input  wire             clear,
     input  wire [LEN_W-1:0] len,
-    input  wire [LEN_W-1:0] tap_sel,
+    input  wire [LEN_W-1:0] tap_age,
     input  wire [WIDTH-1:0] in_data,
     output wire [WIDTH-1:0] out_data,
-    output wire [WIDTH-1:0] tap_data
+    output reg  [WIDTH-1:0] out_next,
+    output reg  [WIDTH-1:0] tap_next
 );
 
-  // New entries are written at position len-1 and move towards position 0,
-  // so the output is always a flop and the length needs no read mux. A zero
-  // length passes the input straight through.
-  reg [WIDTH-1:0] line_reg[0:DEPTH-1];
+  // Entry i holds the input of i+1 steps ago. The input is written into
+  // entry 0 alone and the reads are muxes, so the input drives one flop,
+  // which matters where it also feeds a running sum.
+  reg  [      WIDTH-1:0] line_reg  [0:DEPTH-1];
+  wire [DEPTH*WIDTH-1:0] line_next;
 
   genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_entry
-      wire             insert = (len == i + 1);
-      wire [WIDTH-1:0] shifted;
-
-      if (i == DEPTH - 1) begin : g_last
-        assign shifted = {WIDTH{1'b0}};
-      end else begin : g_mid
-        assign shifted = line_reg[i+1];
+      if (i == 0) begin : g_first
+        assign line_next[0+:WIDTH] = in_data;
+      end else begin : g_rest
+        assign line_next[i*WIDTH+:WIDTH] = clear ? {WIDTH{1'b0}} : line_reg[i-1];
       end
 
       always @(posedge clk) begin
         if (step) begin
-          if (insert) begin
-            line_reg[i] <= in_data;
-          end else if (clear) begin
-            line_reg[i] <= {WIDTH{1'b0}};
-          end else begin
-            line_reg[i] <= shifted;
-          end
+          line_reg[i] <= line_next[i*WIDTH+:WIDTH];
         end
       end
     end
   endgenerate
 
-  // Old contents read as zero on the first step of a row
-  assign out_data = (len == {LEN_W{1'b0}}) ? in_data : clear ? {WIDTH{1'b0}} : line_reg[0];
-
-  // Static tap
-  reg [WIDTH-1:0] tap_pick;
-  integer entry;
+  // Reads
+  // Old contents read as zero on the first step of a row. Only a segment
+  // built with ZERO_LENGTH takes a zero length, which passes the input
+  // straight through.
+  reg     [WIDTH-1:0] out_pick;
+  integer             entry;
 
   always @* begin
-    tap_pick = {WIDTH{1'b0}};
+    out_pick = {WIDTH{1'b0}};
+    out_next = {WIDTH{1'b0}};
+    tap_next = {WIDTH{1'b0}};
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (tap_sel == entry[LEN_W-1:0]) begin
-        tap_pick = line_reg[entry];
+      if (len == entry[LEN_W-1:0] + 1'b1) begin
+        out_pick = line_reg[entry];
+        out_next = line_next[entry*WIDTH+:WIDTH];
+      end
+      if (tap_age == entry[LEN_W-1:0] + 1'b1) begin
+        tap_next = line_next[entry*WIDTH+:WIDTH];
       end
     end
   end
 
-  assign tap_data = clear ? {WIDTH{1'b0}} : tap_pick;
+  generate
+    if (ZERO_LENGTH != 0) begin : g_pass
+      assign out_data = (len == {LEN_W{1'b0}}) ? in_data : clear ? {WIDTH{1'b0}} : out_pick;
+    end else begin : g_no_pass
+      assign out_data = clear ? {WIDTH{1'b0}} : out_pick;
+    end
+  endgenerate
 
 endmodule

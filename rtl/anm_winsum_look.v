@@ -3,8 +3,8 @@
 // The lead stream of the CUT row enters a delay line split at the taps the
 // window needs: the lagging arm leaves at Tr steps, the CUT sits at Tr+Gr, the
 // leading arm enters at Tr+2Gr+1 and leaves at 2Tr+2Gr+1. Each running sum
-// closes in one three-input add per step and restarts on the first step of a
-// row, when the delay line reads as empty.
+// closes in one three-input add per step, with the arm terms loaded a step
+// ahead, and restarts on the first step of a row.
 
 `include "anm_defs.vh"
 
@@ -48,35 +48,42 @@ module anm_winsum_look #(
 
   wire [ENTRY_W-1:0] lead_entry;
   wire [ENTRY_W-1:0] front_out;
-  wire [ENTRY_W-1:0] front_tap;
+  wire [ENTRY_W-1:0] front_tap_next;
   reg  [ENTRY_W-1:0] cut_entry_reg;
   wire [ENTRY_W-1:0] cut_entry;
-  wire [ENTRY_W-1:0] lead_arm_in;
-  wire [ENTRY_W-1:0] lead_arm_out;
-  wire [ENTRY_W-1:0] lag_out;
+  wire [ENTRY_W-1:0] guard_out;
+  wire [ENTRY_W-1:0] arm_in_next;
+  wire [ENTRY_W-1:0] arm_out_next;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the front segment has a tap in use
-  wire [ENTRY_W-1:0] guard_tap;
-  wire [ENTRY_W-1:0] train_tap;
+  // Each segment has every output, and only some are read here
+  wire [ENTRY_W-1:0] front_out_next;
+  wire [ENTRY_W-1:0] guard_tap_next;
+  wire [ENTRY_W-1:0] train_out;
+  wire [ENTRY_W-1:0] train_tap_next;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The lagging arm leaves Tr steps after the lead
+  wire [  LEN_W-1:0] lag_age = len_front - tap_lag;
 
   assign lead_entry = {lead_valid, lead_valid & lead_keep, lead_valid ? lead_data : {DATA_W{1'b0}}};
 
   // Lead to cell r+1
   anm_winsum_delay #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(FRONT_DEPTH),
-      .LEN_W(LEN_W)
+      .WIDTH      (ENTRY_W),
+      .DEPTH      (FRONT_DEPTH),
+      .LEN_W      (LEN_W),
+      .ZERO_LENGTH(1)
   ) u_front (
       .clk     (clk),
       .step    (step),
       .clear   (first),
       .len     (len_front),
-      .tap_sel (tap_lag),
+      .tap_age (lag_age),
       .in_data (lead_entry),
       .out_data(front_out),
-      .tap_data(front_tap)
+      .out_next(front_out_next),
+      .tap_next(front_tap_next)
   );
 
   // Cell r+1 to the CUT
@@ -89,73 +96,114 @@ module anm_winsum_look #(
   assign cut_entry = first ? {ENTRY_W{1'b0}} : cut_entry_reg;
 
   // CUT to the inner end of the leading arm
+  // The guard and training segments are never empty (Gr+1 and Tr, where the
+  // configuration check refuses Tr of 0), so they are built without the
+  // zero-length bypass.
   anm_winsum_delay #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(GUARD_DEPTH),
-      .LEN_W(LEN_W)
+      .WIDTH      (ENTRY_W),
+      .DEPTH      (GUARD_DEPTH),
+      .LEN_W      (LEN_W),
+      .ZERO_LENGTH(0)
   ) u_guard (
       .clk     (clk),
       .step    (step),
       .clear   (first),
       .len     (len_guard),
-      .tap_sel ({LEN_W{1'b0}}),
+      .tap_age ({LEN_W{1'b0}}),
       .in_data (cut_entry),
-      .out_data(lead_arm_in),
-      .tap_data(guard_tap)
+      .out_data(guard_out),
+      .out_next(arm_in_next),
+      .tap_next(guard_tap_next)
   );
 
   // Across the leading arm
   anm_winsum_delay #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(MAX_TR),
-      .LEN_W(LEN_W)
+      .WIDTH      (ENTRY_W),
+      .DEPTH      (MAX_TR),
+      .LEN_W      (LEN_W),
+      .ZERO_LENGTH(0)
   ) u_train (
       .clk     (clk),
       .step    (step),
       .clear   (first),
       .len     (len_train),
-      .tap_sel ({LEN_W{1'b0}}),
-      .in_data (lead_arm_in),
-      .out_data(lead_arm_out),
-      .tap_data(train_tap)
+      .tap_age ({LEN_W{1'b0}}),
+      .in_data (guard_out),
+      .out_data(train_out),
+      .out_next(arm_out_next),
+      .tap_next(train_tap_next)
   );
 
-  // With no guard the cell leaving the lagging arm is the next CUT
-  assign lag_out = lag_at_cut ? cut_entry : front_tap;
+  // Arm cells of the next step
+  // We load the cells that the next step adds and drops, with their censored
+  // copies, on this step, so the tap mux and the keep masks stay out of the
+  // running sums. With no guard the cell leaving the lagging arm is the next
+  // CUT. Every term reads as zero on the first step of a row, which also
+  // covers a stale tap after tap_lag changes at a job start.
+  wire [ENTRY_W-1:0] lag_next = lag_at_cut ? front_out : front_tap_next;
+  reg  [ENTRY_W-1:0] lag_entry_reg;
+  reg  [ENTRY_W-1:0] arm_in_entry_reg;
+  reg  [ENTRY_W-1:0] arm_out_entry_reg;
+  reg  [ DATA_W-1:0] lag_kept_reg;
+  reg  [ DATA_W-1:0] arm_in_kept_reg;
+  reg  [ DATA_W-1:0] arm_out_kept_reg;
 
-  // Running sums
   always @(posedge clk) begin
     if (step) begin
-      v_reg <= (first ? {SUM_W{1'b0}} : v_reg)
-             + {{(SUM_W-DATA_W){1'b0}}, lead_entry[DATA_W-1:0]}
-             - {{(SUM_W-DATA_W){1'b0}}, lag_out[DATA_W-1:0]};
-      vc_reg <= (first ? {SUM_W{1'b0}} : vc_reg)
-              + (lead_entry[KEEP_BIT] ? {{(SUM_W-DATA_W){1'b0}}, lead_entry[DATA_W-1:0]} : {SUM_W{1'b0}})
-              - (lag_out[KEEP_BIT] ? {{(SUM_W-DATA_W){1'b0}}, lag_out[DATA_W-1:0]} : {SUM_W{1'b0}});
-      u_reg <= (first ? {SUM_W{1'b0}} : u_reg)
-             + {{(SUM_W-DATA_W){1'b0}}, lead_arm_in[DATA_W-1:0]}
-             - {{(SUM_W-DATA_W){1'b0}}, lead_arm_out[DATA_W-1:0]};
-      uc_reg <= (first ? {SUM_W{1'b0}} : uc_reg)
-              + (lead_arm_in[KEEP_BIT] ? {{(SUM_W-DATA_W){1'b0}}, lead_arm_in[DATA_W-1:0]} : {SUM_W{1'b0}})
-              - (lead_arm_out[KEEP_BIT] ? {{(SUM_W-DATA_W){1'b0}}, lead_arm_out[DATA_W-1:0]} : {SUM_W{1'b0}});
+      lag_entry_reg     <= lag_next;
+      arm_in_entry_reg  <= arm_in_next;
+      arm_out_entry_reg <= arm_out_next;
+      lag_kept_reg      <= lag_next[KEEP_BIT] ? lag_next[DATA_W-1:0] : {DATA_W{1'b0}};
+      arm_in_kept_reg   <= arm_in_next[KEEP_BIT] ? arm_in_next[DATA_W-1:0] : {DATA_W{1'b0}};
+      arm_out_kept_reg  <= arm_out_next[KEEP_BIT] ? arm_out_next[DATA_W-1:0] : {DATA_W{1'b0}};
+    end
+  end
+
+  // Sum terms
+  wire [SUM_W-1:0] lead_raw = {{(SUM_W - DATA_W) {1'b0}}, lead_data};
+  wire [SUM_W-1:0] lead_value = {{(SUM_W - DATA_W) {1'b0}}, lead_entry[DATA_W-1:0]};
+  wire [SUM_W-1:0] lead_kept = lead_entry[KEEP_BIT] ? lead_value : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] lag_value = {{(SUM_W - DATA_W) {1'b0}}, lag_entry_reg[DATA_W-1:0]};
+  wire [SUM_W-1:0] lag_kept = {{(SUM_W - DATA_W) {1'b0}}, lag_kept_reg};
+  wire [SUM_W-1:0] arm_in_value = {{(SUM_W - DATA_W) {1'b0}}, arm_in_entry_reg[DATA_W-1:0]};
+  wire [SUM_W-1:0] arm_in_kept = {{(SUM_W - DATA_W) {1'b0}}, arm_in_kept_reg};
+  wire [SUM_W-1:0] arm_out_value = {{(SUM_W - DATA_W) {1'b0}}, arm_out_entry_reg[DATA_W-1:0]};
+  wire [SUM_W-1:0] arm_out_kept = {{(SUM_W - DATA_W) {1'b0}}, arm_out_kept_reg};
+  wire [CNT_W-1:0] lead_valid_count = {{(CNT_W - 1) {1'b0}}, lead_entry[VALID_BIT]};
+  wire [CNT_W-1:0] lead_keep_count = {{(CNT_W - 1) {1'b0}}, lead_entry[KEEP_BIT]};
+  wire [CNT_W-1:0] lag_valid_count = {{(CNT_W - 1) {1'b0}}, lag_entry_reg[VALID_BIT]};
+  wire [CNT_W-1:0] lag_keep_count = {{(CNT_W - 1) {1'b0}}, lag_entry_reg[KEEP_BIT]};
+  wire [CNT_W-1:0] arm_in_valid_count = {{(CNT_W - 1) {1'b0}}, arm_in_entry_reg[VALID_BIT]};
+  wire [CNT_W-1:0] arm_in_keep_count = {{(CNT_W - 1) {1'b0}}, arm_in_entry_reg[KEEP_BIT]};
+  wire [CNT_W-1:0] arm_out_valid_count = {{(CNT_W - 1) {1'b0}}, arm_out_entry_reg[VALID_BIT]};
+  wire [CNT_W-1:0] arm_out_keep_count = {{(CNT_W - 1) {1'b0}}, arm_out_entry_reg[KEEP_BIT]};
+
+  // Running sums
+  // The lagging sums add the lead cell and also leave it out, and its valid
+  // and keep bits pick the result after the add. Those bits fan out too far
+  // to mask an operand in front of the carry chain. In the same way the first
+  // step of a row selects the lead cell alone after the add.
+  wire [SUM_W-1:0] v_with_lead = v_reg + lead_raw - lag_value;
+  wire [SUM_W-1:0] v_without_lead = v_reg - lag_value;
+  wire [SUM_W-1:0] vc_with_lead = vc_reg + lead_raw - lag_kept;
+  wire [SUM_W-1:0] vc_without_lead = vc_reg - lag_kept;
+
+  always @(posedge clk) begin
+    if (step) begin
+      v_reg  <= first ? lead_value : lead_entry[VALID_BIT] ? v_with_lead : v_without_lead;
+      vc_reg <= first ? lead_kept : lead_entry[KEEP_BIT] ? vc_with_lead : vc_without_lead;
+      u_reg  <= first ? {SUM_W{1'b0}} : u_reg + arm_in_value - arm_out_value;
+      uc_reg <= first ? {SUM_W{1'b0}} : uc_reg + arm_in_kept - arm_out_kept;
     end
   end
 
   // Running counts
   always @(posedge clk) begin
     if (step) begin
-      nv_reg <= (first ? {CNT_W{1'b0}} : nv_reg)
-              + {{(CNT_W-1){1'b0}}, lead_entry[VALID_BIT]}
-              - {{(CNT_W-1){1'b0}}, lag_out[VALID_BIT]};
-      ncv_reg <= (first ? {CNT_W{1'b0}} : ncv_reg)
-               + {{(CNT_W-1){1'b0}}, lead_entry[KEEP_BIT]}
-               - {{(CNT_W-1){1'b0}}, lag_out[KEEP_BIT]};
-      nu_reg <= (first ? {CNT_W{1'b0}} : nu_reg)
-              + {{(CNT_W-1){1'b0}}, lead_arm_in[VALID_BIT]}
-              - {{(CNT_W-1){1'b0}}, lead_arm_out[VALID_BIT]};
-      ncu_reg <= (first ? {CNT_W{1'b0}} : ncu_reg)
-               + {{(CNT_W-1){1'b0}}, lead_arm_in[KEEP_BIT]}
-               - {{(CNT_W-1){1'b0}}, lead_arm_out[KEEP_BIT]};
+      nv_reg  <= first ? lead_valid_count : nv_reg + lead_valid_count - lag_valid_count;
+      ncv_reg <= first ? lead_keep_count : ncv_reg + lead_keep_count - lag_keep_count;
+      nu_reg  <= first ? {CNT_W{1'b0}} : nu_reg + arm_in_valid_count - arm_out_valid_count;
+      ncu_reg <= first ? {CNT_W{1'b0}} : ncu_reg + arm_in_keep_count - arm_out_keep_count;
     end
   end
 
