@@ -2,7 +2,9 @@
 
 FORMAL_JOBS += formal-winsum
 
+WINSUM_FORMAL_DIR := $(BUILD_DIR)/formal/winsum
+
 .PHONY: formal-winsum
 formal-winsum:
-	mkdir -p build/formal
-	TMPDIR=/tmp sby -f -d build/formal/winsum dv/formal/winsum/winsum.sby prove
+	@mkdir -p $(WINSUM_FORMAL_DIR)
+	TMPDIR=/tmp sby -f -d $(WINSUM_FORMAL_DIR)/prove dv/formal/winsum/winsum.sby prove
