@@ -57,18 +57,23 @@ module anm_decide (
   localparam Z_W = 55;
   localparam CA_W = 39;
   localparam POOL_Z_W = Z_W + 2;
+  localparam Z_LOW_W = 28;
+  localparam Z_HIGH_W = Z_W - Z_LOW_W;
   localparam POOL_CUT_W = WORD_W + 2;
 
-  // Stage plan (cycles after ws_valid): estimates in 4, per-look tests in
-  // 5..9, pooled sums in 5..6, pooled table read in 7, pooled test in 8..12,
-  // fusion in 13 and the SNR sums with the outputs in 14.
-  localparam EST_STAGE = 4;
-  localparam LOOK_DECIDE_STAGE = 9;
-  localparam POOL_DECIDE_STAGE = 12;
-  localparam LATENCY = 14;
+  // Stage plan (cycles after ws_valid): estimates in 6, per-look tests in
+  // 7..12, pooled sums in 7..9, pooled table read in 9, pooled test in
+  // 10..15, fusion and the SNR pair sums in 16, and the outputs in 17.
+  localparam EST_STAGE = 6;
+  localparam POOL_SUM_STAGE = EST_STAGE + 2;
+  localparam POOL_TEST_STAGE = EST_STAGE + 4;
+  localparam MULCMP_LATENCY = 5;
+  localparam LOOK_DECIDE_STAGE = EST_STAGE + 1 + MULCMP_LATENCY;
+  localparam POOL_DECIDE_STAGE = POOL_TEST_STAGE + MULCMP_LATENCY;
+  localparam LATENCY = 17;
   localparam SIDE_W = 1 + 1 + `ANM_DOPPLER_W + `ANM_RANGE_W + 3 * `ANM_FUSED_W + 1;
   localparam LOOK_SIDE_W = WORD_W + CA_W + IDX_W;
-  localparam LOOK_SIDE_DELAY = LATENCY - 1 - EST_STAGE;
+  localparam LOOK_SIDE_DELAY = POOL_DECIDE_STAGE - EST_STAGE;
 
   integer                    look;
   integer                    stage;
@@ -197,36 +202,58 @@ module anm_decide (
     end
   endgenerate
 
-  // Pooled sums
-  reg     [  POOL_Z_W-1:0] pool_z_pair_reg  [0:1];
-  reg     [       IDX_W:0] pool_m_pair_reg  [0:1];
-  reg     [       IDX_W:0] pool_n_pair_reg  [0:1];
-  reg     [POOL_CUT_W-1:0] pool_cut_pair_reg[0:1];
+  // Looks that take part in the pooled estimate
+  reg [   Z_W-1:0] used_z  [0:LOOKS-1];
+  reg [ IDX_W-1:0] used_m  [0:LOOKS-1];
+  reg [ IDX_W-1:0] used_n  [0:LOOKS-1];
+  reg [WORD_W-1:0] used_cut[0:LOOKS-1];
+
+  always @* begin
+    for (look = 0; look < LOOKS; look = look + 1) begin
+      used_z[look]   = look_en_reg[look] ? est_z[look] : {Z_W{1'b0}};
+      used_m[look]   = look_en_reg[look] ? est_m[look] : {IDX_W{1'b0}};
+      used_n[look]   = look_en_reg[look] ? est_n[look] : {IDX_W{1'b0}};
+      used_cut[look] = look_en_reg[look] ? est_cut[look] : {WORD_W{1'b0}};
+    end
+  end
+
+  // Pooled sums. Z is summed as two halves that meet only in the last stage,
+  // to keep every carry chain near 30 bits.
+  reg     [     Z_LOW_W:0] pool_z_low_pair_reg [0:1];
+  reg     [    Z_HIGH_W:0] pool_z_high_pair_reg[0:1];
+  reg     [       IDX_W:0] pool_m_pair_reg     [0:1];
+  reg     [       IDX_W:0] pool_n_pair_reg     [0:1];
+  reg     [POOL_CUT_W-1:0] pool_cut_pair_reg   [0:1];
   reg                      pool_ok_pair_reg;
-  reg     [  POOL_Z_W-1:0] pool_z_reg;
-  reg     [    PIDX_W-1:0] pool_m_reg;
-  reg     [    PIDX_W-1:0] pool_n_reg;
-  reg     [POOL_CUT_W-1:0] pool_cut_reg;
-  reg                      pool_ok_reg;
 
   integer                  pair;
   always @(posedge clk) begin
     for (pair = 0; pair < 2; pair = pair + 1) begin
-      pool_z_pair_reg[pair] <= (look_en_reg[2*pair] ? {2'd0, est_z[2*pair]} : {POOL_Z_W{1'b0}})
-                             + (look_en_reg[2*pair+1] ? {2'd0, est_z[2*pair+1]} : {POOL_Z_W{1'b0}});
-      pool_m_pair_reg[pair] <= (look_en_reg[2*pair] ? {1'b0, est_m[2*pair]} : {(IDX_W + 1) {1'b0}})
-                             + (look_en_reg[2*pair+1] ? {1'b0, est_m[2*pair+1]} : {(IDX_W + 1) {1'b0}});
-      pool_n_pair_reg[pair] <= (look_en_reg[2*pair] ? {1'b0, est_n[2*pair]} : {(IDX_W + 1) {1'b0}})
-                             + (look_en_reg[2*pair+1] ? {1'b0, est_n[2*pair+1]} : {(IDX_W + 1) {1'b0}});
-      pool_cut_pair_reg[pair] <= (look_en_reg[2*pair] ? {2'd0, est_cut[2*pair]} : {POOL_CUT_W{1'b0}})
-                               + (look_en_reg[2*pair+1] ? {2'd0, est_cut[2*pair+1]} : {POOL_CUT_W{1'b0}});
+      pool_z_low_pair_reg[pair] <= {1'b0, used_z[2*pair][Z_LOW_W-1:0]}
+                                 + {1'b0, used_z[2*pair+1][Z_LOW_W-1:0]};
+      pool_z_high_pair_reg[pair] <= {1'b0, used_z[2*pair][Z_W-1:Z_LOW_W]}
+                                  + {1'b0, used_z[2*pair+1][Z_W-1:Z_LOW_W]};
+      pool_m_pair_reg[pair] <= {1'b0, used_m[2*pair]} + {1'b0, used_m[2*pair+1]};
+      pool_n_pair_reg[pair] <= {1'b0, used_n[2*pair]} + {1'b0, used_n[2*pair+1]};
+      pool_cut_pair_reg[pair] <= {2'd0, used_cut[2*pair]} + {2'd0, used_cut[2*pair+1]};
     end
     pool_ok_pair_reg <= est_ok[0] || est_ok[1] || est_ok[2] || est_ok[3];
-    pool_z_reg       <= pool_z_pair_reg[0] + pool_z_pair_reg[1];
-    pool_m_reg       <= {1'b0, pool_m_pair_reg[0]} + {1'b0, pool_m_pair_reg[1]};
-    pool_n_reg       <= {1'b0, pool_n_pair_reg[0]} + {1'b0, pool_n_pair_reg[1]};
-    pool_cut_reg     <= pool_cut_pair_reg[0] + pool_cut_pair_reg[1];
-    pool_ok_reg      <= pool_ok_pair_reg && (pool_m_pair_reg[0] != 0 || pool_m_pair_reg[1] != 0);
+  end
+
+  reg [   Z_LOW_W+1:0] pool_z_low_reg;
+  reg [  Z_HIGH_W+1:0] pool_z_high_reg;
+  reg [    PIDX_W-1:0] pool_m_reg;
+  reg [    PIDX_W-1:0] pool_n_reg;
+  reg [POOL_CUT_W-1:0] pool_cut_reg;
+  reg                  pool_ok_reg;
+
+  always @(posedge clk) begin
+    pool_z_low_reg  <= {1'b0, pool_z_low_pair_reg[0]} + {1'b0, pool_z_low_pair_reg[1]};
+    pool_z_high_reg <= {1'b0, pool_z_high_pair_reg[0]} + {1'b0, pool_z_high_pair_reg[1]};
+    pool_m_reg      <= {1'b0, pool_m_pair_reg[0]} + {1'b0, pool_m_pair_reg[1]};
+    pool_n_reg      <= {1'b0, pool_n_pair_reg[0]} + {1'b0, pool_n_pair_reg[1]};
+    pool_cut_reg    <= pool_cut_pair_reg[0] + pool_cut_pair_reg[1];
+    pool_ok_reg     <= pool_ok_pair_reg && (pool_m_pair_reg[0] != 0 || pool_m_pair_reg[1] != 0);
   end
 
   // Pooled threshold region. The copy at job start owns the port, then
@@ -247,22 +274,27 @@ module anm_decide (
       .rdata(pool_ram_rdata)
   );
 
-  reg [  POOL_Z_W-1:0] pool_z_wait_reg  [7:8];
-  reg [    PIDX_W-1:0] pool_m_wait_reg  [7:8];
-  reg [POOL_CUT_W-1:0] pool_cut_wait_reg[7:8];
-  reg                  pool_ok_wait_reg [7:8];
+  reg [  POOL_Z_W-1:0] pool_z_reg;
+  reg [  POOL_Z_W-1:0] pool_z_wait_reg;
+  reg [    PIDX_W-1:0] pool_m_wait_reg  [POOL_SUM_STAGE+1:POOL_TEST_STAGE];
+  reg [POOL_CUT_W-1:0] pool_cut_wait_reg[POOL_SUM_STAGE+1:POOL_TEST_STAGE];
+  reg                  pool_ok_wait_reg [POOL_SUM_STAGE+1:POOL_TEST_STAGE];
   reg [       T_W-1:0] pool_t_reg;
 
   always @(posedge clk) begin
-    pool_z_wait_reg[7]   <= pool_z_reg;
-    pool_m_wait_reg[7]   <= pool_m_reg;
-    pool_cut_wait_reg[7] <= pool_cut_reg;
-    pool_ok_wait_reg[7]  <= pool_ok_reg;
-    pool_z_wait_reg[8]   <= pool_z_wait_reg[7];
-    pool_m_wait_reg[8]   <= pool_m_wait_reg[7];
-    pool_cut_wait_reg[8] <= pool_cut_wait_reg[7];
-    pool_ok_wait_reg[8]  <= pool_ok_wait_reg[7];
-    pool_t_reg           <= pool_ram_rdata;
+    pool_z_reg <= {pool_z_high_reg, {Z_LOW_W{1'b0}}}
+                + {{(POOL_Z_W - Z_LOW_W - 2) {1'b0}}, pool_z_low_reg};
+  end
+
+  always @(posedge clk) begin
+    pool_m_wait_reg[POOL_SUM_STAGE+1]   <= pool_m_reg;
+    pool_cut_wait_reg[POOL_SUM_STAGE+1] <= pool_cut_reg;
+    pool_ok_wait_reg[POOL_SUM_STAGE+1]  <= pool_ok_reg;
+    pool_m_wait_reg[POOL_TEST_STAGE]    <= pool_m_wait_reg[POOL_SUM_STAGE+1];
+    pool_cut_wait_reg[POOL_TEST_STAGE]  <= pool_cut_wait_reg[POOL_SUM_STAGE+1];
+    pool_ok_wait_reg[POOL_TEST_STAGE]   <= pool_ok_wait_reg[POOL_SUM_STAGE+1];
+    pool_z_wait_reg                     <= pool_z_reg;
+    pool_t_reg                          <= pool_ram_rdata;
   end
 
   wire pool_declare;
@@ -274,12 +306,12 @@ module anm_decide (
       .T_W  (T_W)
   ) u_pool_mulcmp (
       .clk        (clk),
-      .cut        (pool_cut_wait_reg[8]),
-      .m          (pool_m_wait_reg[8]),
+      .cut        (pool_cut_wait_reg[POOL_TEST_STAGE]),
+      .m          (pool_m_wait_reg[POOL_TEST_STAGE]),
       .t          (pool_t_reg),
-      .z          (pool_z_wait_reg[8]),
+      .z          (pool_z_wait_reg),
       .weighted   (est_reg == `ANM_EST_WCA),
-      .enable     (pool_ok_wait_reg[8]),
+      .enable     (pool_ok_wait_reg[POOL_TEST_STAGE]),
       .declare_reg(pool_declare)
   );
 
@@ -319,7 +351,6 @@ module anm_decide (
 
   // Fusion
   reg [LOOKS-1:0] mask_reg;
-  reg [LOOKS-1:0] part_reg;
   reg             fused_reg;
   reg [      2:0] declare_count;
 
@@ -332,16 +363,23 @@ module anm_decide (
 
   always @(posedge clk) begin
     mask_reg  <= mask_wait_reg[POOL_DECIDE_STAGE];
-    part_reg  <= pooled_reg ? look_en_reg : mask_wait_reg[POOL_DECIDE_STAGE];
     fused_reg <= pooled_reg ? pool_declare : (declare_count >= fuse_k_reg);
   end
 
-  // SNR sums over the looks that took part
-  reg [ `ANM_SNR_P_W-1:0] part_p   [0:LOOKS-1];
-  reg [ `ANM_SNR_N_W-1:0] part_n   [0:LOOKS-1];
-  reg [ `ANM_SNR_Z_W-1:0] part_z   [0:LOOKS-1];
-  reg [ `ANM_NLOOK_W-1:0] part_l   [0:LOOKS-1];
-  reg [LOOK_SIDE_W-1:0]   look_side;
+  // SNR sums over the looks that took part, in pairs ahead of the outputs.
+  // The set of looks is registered a stage early, so that the wide masks
+  // below start from a register of their own.
+  reg [LOOKS-1:0] part_reg;
+
+  always @(posedge clk) begin
+    part_reg <= pooled_reg ? look_en_reg : mask_wait_reg[POOL_DECIDE_STAGE-1];
+  end
+
+  reg [`ANM_SNR_P_W-1:0] part_p[0:LOOKS-1];
+  reg [`ANM_SNR_N_W-1:0] part_n[0:LOOKS-1];
+  reg [`ANM_SNR_Z_W-1:0] part_z[0:LOOKS-1];
+  reg [`ANM_NLOOK_W-1:0] part_l[0:LOOKS-1];
+  reg [LOOK_SIDE_W-1:0] look_side;
 
   always @* begin
     for (look = 0; look < LOOKS; look = look + 1) begin
@@ -350,6 +388,24 @@ module anm_decide (
       part_z[look] = part_reg[look] ? {2'd0, look_side[IDX_W+:CA_W]} : {`ANM_SNR_Z_W{1'b0}};
       part_n[look] = part_reg[look] ? {2'd0, look_side[0+:IDX_W]} : {`ANM_SNR_N_W{1'b0}};
       part_l[look] = {2'd0, part_reg[look]};
+    end
+  end
+
+  reg [`ANM_SNR_P_W-1:0] snr_p_pair_reg[      0:1];
+  reg [`ANM_SNR_N_W-1:0] snr_n_pair_reg[      0:1];
+  reg [`ANM_SNR_Z_W-1:0] snr_z_pair_reg[      0:1];
+  reg [`ANM_NLOOK_W-1:0] snr_l_pair_reg[      0:1];
+  reg [      WORD_W-1:0] look_cut_reg  [0:LOOKS-1];
+
+  always @(posedge clk) begin
+    for (pair = 0; pair < 2; pair = pair + 1) begin
+      snr_p_pair_reg[pair] <= part_p[2*pair] + part_p[2*pair+1];
+      snr_n_pair_reg[pair] <= part_n[2*pair] + part_n[2*pair+1];
+      snr_z_pair_reg[pair] <= part_z[2*pair] + part_z[2*pair+1];
+      snr_l_pair_reg[pair] <= part_l[2*pair] + part_l[2*pair+1];
+    end
+    for (look = 0; look < LOOKS; look = look + 1) begin
+      look_cut_reg[look] <= look_side_reg[look][LOOK_SIDE_DELAY][LOOK_SIDE_W-1-:WORD_W];
     end
   end
 
@@ -370,12 +426,12 @@ module anm_decide (
     dc_mask <= mask_reg;
     dc_fused <= fused_reg;
     for (look = 0; look < LOOKS; look = look + 1) begin
-      dc_cut[look*WORD_W+:WORD_W] <= look_side_reg[look][LOOK_SIDE_DELAY][LOOK_SIDE_W-1-:WORD_W];
+      dc_cut[look*WORD_W+:WORD_W] <= look_cut_reg[look];
     end
-    dc_snr_p <= (part_p[0] + part_p[1]) + (part_p[2] + part_p[3]);
-    dc_snr_n <= (part_n[0] + part_n[1]) + (part_n[2] + part_n[3]);
-    dc_snr_z <= (part_z[0] + part_z[1]) + (part_z[2] + part_z[3]);
-    dc_snr_l <= (part_l[0] + part_l[1]) + (part_l[2] + part_l[3]);
+    dc_snr_p <= snr_p_pair_reg[0] + snr_p_pair_reg[1];
+    dc_snr_n <= snr_n_pair_reg[0] + snr_n_pair_reg[1];
+    dc_snr_z <= snr_z_pair_reg[0] + snr_z_pair_reg[1];
+    dc_snr_l <= snr_l_pair_reg[0] + snr_l_pair_reg[1];
   end
 
 endmodule

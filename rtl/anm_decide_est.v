@@ -1,9 +1,11 @@
 // Noise estimate of one look
 //
-// From the window sums of a CUT we form, over four stages, the estimator's
+// From the window sums of a CUT we form, over six stages, the estimator's
 // noise sum Z, its divisor m, the table index n and whether a test is made at
 // all. GO and SO compare the half means by cross products, WCA weighs the
 // halves with UQ2.14 weights, and OS and CMLD take the sorted-window fields.
+// Every product is formed from narrow partial products in one stage and
+// summed in the stages after it, to keep every carry chain short.
 
 `include "anm_defs.vh"
 
@@ -32,138 +34,161 @@ module anm_decide_est #(
   localparam HALF_W = 38;
   localparam HCNT_W = 6;
   localparam IDX_W = `ANM_NIDX_W;
-  localparam CROSS_W = HALF_W + HCNT_W;
   localparam SPLIT = 19;
-  localparam WPART_W = 16 + SPLIT;
-  localparam WSUM_W = 16 + HALF_W;
+  localparam CPART_W = SPLIT + HCNT_W;
+  localparam CROSS_W = HALF_W + HCNT_W;
+  localparam WBYTE_W = 8;
+  localparam WPART_W = WBYTE_W + SPLIT;
+  localparam WPAIR_W = WPART_W + 1;
+  localparam WHALF_W = WPAIR_W + WBYTE_W;
+  localparam WSUM_W = WHALF_W + SPLIT;
   localparam OS_SUM_W = `ANM_CMLD_W;
+  localparam LAST = 5;
 
   // Stage 1: halves
-  reg  [        HALF_W-1:0] h1_reg;
-  reg  [        HALF_W-1:0] h2_reg;
-  reg  [        HCNT_W-1:0] n1_reg;
-  reg  [        HCNT_W-1:0] n2_reg;
+  reg  [        HALF_W-1:0] h1_reg              [1:LAST];
+  reg  [        HALF_W-1:0] h2_reg              [1:LAST];
+  reg  [        HCNT_W-1:0] n1_reg              [1:LAST];
+  reg  [        HCNT_W-1:0] n2_reg              [1:LAST];
+  reg                       full1_reg           [1:LAST];
+  reg                       full2_reg           [1:LAST];
+  reg  [`ANM_OS_LOOK_W-1:0] os_delay_reg        [1:LAST];
+  reg  [  `ANM_POWER_W-1:0] cut_delay_reg       [1:LAST];
+  reg                       enable_reg          [1:LAST];
   reg  [        HALF_W-1:0] cc_range_reg;
   reg  [        HALF_W-1:0] cc_doppler_reg;
-  reg  [         IDX_W-1:0] cc_n_reg;
-  reg                       full1_reg;
-  reg                       full2_reg;
-  reg  [`ANM_OS_LOOK_W-1:0] os1_reg;
-  reg  [  `ANM_POWER_W-1:0] cut1_reg;
-  reg                       enable1_reg;
+  reg  [         IDX_W-1:0] cc_kept_reg;
 
   wire [   `ANM_RCNT_W-1:0] nu = ws[`ANM_WS_NU];
   wire [   `ANM_RCNT_W-1:0] nv = ws[`ANM_WS_NV];
 
   always @(posedge clk) begin
-    h1_reg <= {1'b0, ws[`ANM_WS_U]} + {3'd0, ws[`ANM_WS_A]};
-    h2_reg <= {1'b0, ws[`ANM_WS_V]} + {3'd0, ws[`ANM_WS_B]};
-    n1_reg <= nu + {2'd0, td};
-    n2_reg <= nv + {2'd0, td};
+    h1_reg[1] <= {1'b0, ws[`ANM_WS_U]} + {3'd0, ws[`ANM_WS_A]};
+    h2_reg[1] <= {1'b0, ws[`ANM_WS_V]} + {3'd0, ws[`ANM_WS_B]};
+    n1_reg[1] <= nu + {2'd0, td};
+    n2_reg[1] <= nv + {2'd0, td};
     cc_range_reg <= {1'b0, ws[`ANM_WS_UC]} + {1'b0, ws[`ANM_WS_VC]};
     cc_doppler_reg <= {3'd0, ws[`ANM_WS_AC]} + {3'd0, ws[`ANM_WS_BC]};
-    cc_n_reg       <= {1'b0, ws[`ANM_WS_NCU]} + {1'b0, ws[`ANM_WS_NCV]}
+    cc_kept_reg    <= {1'b0, ws[`ANM_WS_NCU]} + {1'b0, ws[`ANM_WS_NCV]}
                     + {3'd0, ws[`ANM_WS_NCA]} + {3'd0, ws[`ANM_WS_NCB]};
-    full1_reg <= (nu == tr);
-    full2_reg <= (nv == tr);
-    os1_reg <= os;
-    cut1_reg <= ws[`ANM_WS_CUT];
-    enable1_reg <= enable;
+    full1_reg[1] <= (nu == tr);
+    full2_reg[1] <= (nv == tr);
+    os_delay_reg[1] <= os;
+    cut_delay_reg[1] <= ws[`ANM_WS_CUT];
+    enable_reg[1] <= enable;
   end
 
-  // Stage 2: sums and products
-  reg [          CA_W-1:0] ca_z2_reg;
-  reg [         IDX_W-1:0] ca_n2_reg;
-  reg [          CA_W-1:0] cc_z2_reg;
-  reg [         IDX_W-1:0] cc_n2_reg;
-  reg [       CROSS_W-1:0] cross1_reg;
-  reg [       CROSS_W-1:0] cross2_reg;
-  reg [       WPART_W-1:0] wa_low_reg;
-  reg [       WPART_W-1:0] wa_high_reg;
-  reg [       WPART_W-1:0] wb_low_reg;
-  reg [       WPART_W-1:0] wb_high_reg;
-  reg [        HALF_W-1:0] h1_2_reg;
-  reg [        HALF_W-1:0] h2_2_reg;
-  reg [        HCNT_W-1:0] n1_2_reg;
-  reg [        HCNT_W-1:0] n2_2_reg;
-  reg                      full1_2_reg;
-  reg                      full2_2_reg;
-  reg [`ANM_OS_LOOK_W-1:0] os2_reg;
-  reg [  `ANM_POWER_W-1:0] cut2_reg;
-  reg                      enable2_reg;
+  // Pass-through fields
+  integer stage;
+  integer part;
 
   always @(posedge clk) begin
-    ca_z2_reg   <= {1'b0, h1_reg} + {1'b0, h2_reg};
-    ca_n2_reg   <= {1'b0, n1_reg} + {1'b0, n2_reg};
-    cc_z2_reg   <= {1'b0, cc_range_reg} + {1'b0, cc_doppler_reg};
-    cc_n2_reg   <= cc_n_reg;
-    cross1_reg  <= h1_reg * n2_reg;
-    cross2_reg  <= h2_reg * n1_reg;
-    wa_low_reg  <= weight_a * h1_reg[SPLIT-1:0];
-    wa_high_reg <= weight_a * h1_reg[HALF_W-1:SPLIT];
-    wb_low_reg  <= weight_b * h2_reg[SPLIT-1:0];
-    wb_high_reg <= weight_b * h2_reg[HALF_W-1:SPLIT];
-    h1_2_reg    <= h1_reg;
-    h2_2_reg    <= h2_reg;
-    n1_2_reg    <= n1_reg;
-    n2_2_reg    <= n2_reg;
-    full1_2_reg <= full1_reg;
-    full2_2_reg <= full2_reg;
-    os2_reg     <= os1_reg;
-    cut2_reg    <= cut1_reg;
-    enable2_reg <= enable1_reg;
+    for (stage = 2; stage <= LAST; stage = stage + 1) begin
+      h1_reg[stage]        <= h1_reg[stage-1];
+      h2_reg[stage]        <= h2_reg[stage-1];
+      n1_reg[stage]        <= n1_reg[stage-1];
+      n2_reg[stage]        <= n2_reg[stage-1];
+      full1_reg[stage]     <= full1_reg[stage-1];
+      full2_reg[stage]     <= full2_reg[stage-1];
+      os_delay_reg[stage]  <= os_delay_reg[stage-1];
+      cut_delay_reg[stage] <= cut_delay_reg[stage-1];
+      enable_reg[stage]    <= enable_reg[stage-1];
+    end
   end
 
-  // Stage 3: half compare and weighted halves
-  reg                      mean1_ge_reg;
-  reg [        WSUM_W-1:0] wa_reg;
-  reg [        WSUM_W-1:0] wb_reg;
-  reg [          CA_W-1:0] ca_z3_reg;
-  reg [         IDX_W-1:0] ca_n3_reg;
-  reg [          CA_W-1:0] cc_z3_reg;
-  reg [         IDX_W-1:0] cc_n3_reg;
-  reg [        HALF_W-1:0] h1_3_reg;
-  reg [        HALF_W-1:0] h2_3_reg;
-  reg [        HCNT_W-1:0] n1_3_reg;
-  reg [        HCNT_W-1:0] n2_3_reg;
-  reg                      full1_3_reg;
-  reg                      full2_3_reg;
-  reg [`ANM_OS_LOOK_W-1:0] os3_reg;
-  reg [  `ANM_POWER_W-1:0] cut3_reg;
-  reg                      enable3_reg;
+  // Stage 2: partial products. The weights drive well over a hundred
+  // multiplier inputs per bit, so they are taken a byte at a time to keep the
+  // arrays behind that load shallow. Part 2*i+j is byte j of the weight times
+  // half i of the sum.
+  reg [   CA_W-1:0] cc_z_reg        [2:LAST];
+  reg [  IDX_W-1:0] cc_n_reg        [2:LAST];
+  reg [CPART_W-1:0] cross1_low_reg;
+  reg [CPART_W-1:0] cross1_high_reg;
+  reg [CPART_W-1:0] cross2_low_reg;
+  reg [CPART_W-1:0] cross2_high_reg;
+  reg [WPART_W-1:0] wa_part_reg     [   0:3];
+  reg [WPART_W-1:0] wb_part_reg     [   0:3];
 
   always @(posedge clk) begin
-    mean1_ge_reg <= (cross1_reg >= cross2_reg);
-    wa_reg       <= {{SPLIT{1'b0}}, wa_low_reg} + {wa_high_reg, {SPLIT{1'b0}}};
-    wb_reg       <= {{SPLIT{1'b0}}, wb_low_reg} + {wb_high_reg, {SPLIT{1'b0}}};
-    ca_z3_reg    <= ca_z2_reg;
-    ca_n3_reg    <= ca_n2_reg;
-    cc_z3_reg    <= cc_z2_reg;
-    cc_n3_reg    <= cc_n2_reg;
-    h1_3_reg     <= h1_2_reg;
-    h2_3_reg     <= h2_2_reg;
-    n1_3_reg     <= n1_2_reg;
-    n2_3_reg     <= n2_2_reg;
-    full1_3_reg  <= full1_2_reg;
-    full2_3_reg  <= full2_2_reg;
-    os3_reg      <= os2_reg;
-    cut3_reg     <= cut2_reg;
-    enable3_reg  <= enable2_reg;
+    cc_z_reg[2]     <= {1'b0, cc_range_reg} + {1'b0, cc_doppler_reg};
+    cc_n_reg[2]     <= cc_kept_reg;
+    cross1_low_reg  <= h1_reg[1][SPLIT-1:0] * n2_reg[1];
+    cross1_high_reg <= h1_reg[1][HALF_W-1:SPLIT] * n2_reg[1];
+    cross2_low_reg  <= h2_reg[1][SPLIT-1:0] * n1_reg[1];
+    cross2_high_reg <= h2_reg[1][HALF_W-1:SPLIT] * n1_reg[1];
+    for (part = 0; part < 4; part = part + 1) begin
+      wa_part_reg[part] <= weight_a[(part%2)*WBYTE_W+:WBYTE_W] * h1_reg[1][(part/2)*SPLIT+:SPLIT];
+      wb_part_reg[part] <= weight_b[(part%2)*WBYTE_W+:WBYTE_W] * h2_reg[1][(part/2)*SPLIT+:SPLIT];
+    end
   end
 
-  // Stage 4: estimator select
-  wire has1 = (n1_3_reg != {HCNT_W{1'b0}});
-  wire has2 = (n2_3_reg != {HCNT_W{1'b0}});
-  wire so_use1 = has1 && full1_3_reg;
-  wire so_use2 = has2 && full2_3_reg;
-  wire go_pick1 = has1 && (!has2 || mean1_ge_reg);
-  wire so_pick1 = so_use1 && (!so_use2 || !mean1_ge_reg);
+  // Stage 3: cross products, weighted pairs and CA sums. The CA sum takes
+  // the second copy of the halves, because the first drives every partial
+  // product and its load alone would cost a few hundred picoseconds.
+  reg [CROSS_W-1:0] cross1_reg;
+  reg [CROSS_W-1:0] cross2_reg;
+  reg [WPAIR_W-1:0] weighted_pair_reg[   0:3];
+  reg [   CA_W-1:0] ca_sum_reg       [3:LAST];
+  reg [  IDX_W-1:0] ca_count_reg     [3:LAST];
+
+  always @(posedge clk) begin
+    ca_sum_reg[3] <= {1'b0, h1_reg[2]} + {1'b0, h2_reg[2]};
+    ca_count_reg[3] <= {1'b0, n1_reg[2]} + {1'b0, n2_reg[2]};
+    cross1_reg <= {{(CROSS_W - CPART_W) {1'b0}}, cross1_low_reg} + {cross1_high_reg, {SPLIT{1'b0}}};
+    cross2_reg <= {{(CROSS_W - CPART_W) {1'b0}}, cross2_low_reg} + {cross2_high_reg, {SPLIT{1'b0}}};
+    for (part = 0; part < 4; part = part + 1) begin
+      weighted_pair_reg[part] <= {1'b0, wa_part_reg[part]} + {1'b0, wb_part_reg[part]};
+    end
+  end
+
+  // Stage 4: half compare and weighted halves
+  reg               mean1_ge_reg      [4:LAST];
+  reg [WHALF_W-1:0] weighted_low_reg;
+  reg [WHALF_W-1:0] weighted_high_reg;
+
+  always @(posedge clk) begin
+    mean1_ge_reg[4] <= (cross1_reg >= cross2_reg);
+    weighted_low_reg <= {{WBYTE_W{1'b0}}, weighted_pair_reg[0]}
+                      + {weighted_pair_reg[1], {WBYTE_W{1'b0}}};
+    weighted_high_reg <= {{WBYTE_W{1'b0}}, weighted_pair_reg[2]}
+                       + {weighted_pair_reg[3], {WBYTE_W{1'b0}}};
+  end
+
+  // Stage 5: weighted sum
+  reg [WSUM_W-1:0] weighted_z_reg;
+
+  always @(posedge clk) begin
+    mean1_ge_reg[5] <= mean1_ge_reg[4];
+    weighted_z_reg  <= {{SPLIT{1'b0}}, weighted_low_reg} + {weighted_high_reg, {SPLIT{1'b0}}};
+  end
+
+  always @(posedge clk) begin
+    for (stage = 4; stage <= LAST; stage = stage + 1) begin
+      ca_sum_reg[stage]   <= ca_sum_reg[stage-1];
+      ca_count_reg[stage] <= ca_count_reg[stage-1];
+    end
+    for (stage = 3; stage <= LAST; stage = stage + 1) begin
+      cc_z_reg[stage] <= cc_z_reg[stage-1];
+      cc_n_reg[stage] <= cc_n_reg[stage-1];
+    end
+  end
+
+  // Stage 6: estimator select
+  wire has1 = (n1_reg[LAST] != {HCNT_W{1'b0}});
+  wire has2 = (n2_reg[LAST] != {HCNT_W{1'b0}});
+  wire so_use1 = has1 && full1_reg[LAST];
+  wire so_use2 = has2 && full2_reg[LAST];
+  wire go_pick1 = has1 && (!has2 || mean1_ge_reg[LAST]);
+  wire so_pick1 = so_use1 && (!so_use2 || !mean1_ge_reg[LAST]);
   wire weight_used = ((weight_a != 16'd0) && has1) || ((weight_b != 16'd0) && has2);
-  wire [IDX_W-1:0] wca_index = 7'd64 + {1'b0, n1_3_reg} - {1'b0, n2_3_reg};
-  wire [`ANM_POWER_W-1:0] os_kth = os3_reg[`ANM_OS_KTH];
-  wire [IDX_W-1:0] os_n = os3_reg[`ANM_OS_N];
-  wire [IDX_W-1:0] os_kp = os3_reg[`ANM_OS_KP];
-  wire [OS_SUM_W-1:0] os_sum = os3_reg[`ANM_OS_SUM];
+  wire [IDX_W-1:0] wca_index = 7'd64 + {1'b0, n1_reg[LAST]} - {1'b0, n2_reg[LAST]};
+  wire [`ANM_OS_LOOK_W-1:0] os_late = os_delay_reg[LAST];
+  wire [`ANM_POWER_W-1:0] os_kth = os_late[`ANM_OS_KTH];
+  wire [IDX_W-1:0] os_n = os_late[`ANM_OS_N];
+  wire [IDX_W-1:0] os_kp = os_late[`ANM_OS_KP];
+  wire [OS_SUM_W-1:0] os_sum = os_late[`ANM_OS_SUM];
+  wire [CA_W-1:0] ca_z = ca_sum_reg[LAST];
+  wire [IDX_W-1:0] ca_n = ca_count_reg[LAST];
 
   reg [Z_W-1:0] z_next;
   reg [IDX_W-1:0] m_next;
@@ -171,31 +196,31 @@ module anm_decide_est #(
   reg ok_next;
 
   always @* begin
-    z_next  = {{(Z_W - CA_W) {1'b0}}, ca_z3_reg};
-    m_next  = ca_n3_reg;
-    n_next  = ca_n3_reg;
-    ok_next = (ca_n3_reg != {IDX_W{1'b0}});
+    z_next  = {{(Z_W - CA_W) {1'b0}}, ca_z};
+    m_next  = ca_n;
+    n_next  = ca_n;
+    ok_next = (ca_n != {IDX_W{1'b0}});
     case (est)
       `ANM_EST_GO: begin
-        z_next  = {{(Z_W - HALF_W) {1'b0}}, go_pick1 ? h1_3_reg : h2_3_reg};
-        m_next  = {1'b0, go_pick1 ? n1_3_reg : n2_3_reg};
+        z_next  = {{(Z_W - HALF_W) {1'b0}}, go_pick1 ? h1_reg[LAST] : h2_reg[LAST]};
+        m_next  = {1'b0, go_pick1 ? n1_reg[LAST] : n2_reg[LAST]};
         ok_next = has1 || has2;
       end
       `ANM_EST_SO: begin
-        z_next  = {{(Z_W - HALF_W) {1'b0}}, so_pick1 ? h1_3_reg : h2_3_reg};
-        m_next  = {1'b0, so_pick1 ? n1_3_reg : n2_3_reg};
+        z_next  = {{(Z_W - HALF_W) {1'b0}}, so_pick1 ? h1_reg[LAST] : h2_reg[LAST]};
+        m_next  = {1'b0, so_pick1 ? n1_reg[LAST] : n2_reg[LAST]};
         ok_next = so_use1 || so_use2;
       end
       `ANM_EST_WCA: begin
-        z_next  = {1'b0, wa_reg} + {1'b0, wb_reg};
+        z_next  = weighted_z_reg;
         n_next  = wca_index;
         ok_next = weight_used;
       end
       `ANM_EST_CC: begin
-        z_next  = {{(Z_W - CA_W) {1'b0}}, cc_z3_reg};
-        m_next  = cc_n3_reg;
-        n_next  = cc_n3_reg;
-        ok_next = (cc_n3_reg != {IDX_W{1'b0}});
+        z_next  = {{(Z_W - CA_W) {1'b0}}, cc_z_reg[LAST]};
+        m_next  = cc_n_reg[LAST];
+        n_next  = cc_n_reg[LAST];
+        ok_next = (cc_n_reg[LAST] != {IDX_W{1'b0}});
       end
       `ANM_EST_OS: begin
         z_next  = {{(Z_W - `ANM_POWER_W) {1'b0}}, os_kth};
@@ -218,10 +243,10 @@ module anm_decide_est #(
     z_reg    <= z_next;
     m_reg    <= m_next;
     n_reg    <= n_next;
-    ok_reg   <= ok_next && enable3_reg;
-    cut_reg  <= cut3_reg;
-    ca_z_reg <= ca_z3_reg;
-    ca_n_reg <= ca_n3_reg;
+    ok_reg   <= ok_next && enable_reg[LAST];
+    cut_reg  <= cut_delay_reg[LAST];
+    ca_z_reg <= ca_z;
+    ca_n_reg <= ca_n;
   end
 
 endmodule

@@ -19,7 +19,7 @@ module anm_decide_chk (
     input logic [  `ANM_NLOOK_W-1:0] dc_snr_l
 );
 
-  localparam int LATENCY = 14;
+  localparam int LATENCY = 17;
 
   int   looks;
   int   fuse_k;
