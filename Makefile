@@ -25,6 +25,7 @@ MODEL_TESTS :=
 -include $(wildcard dv/formal/*/formal.mk)
 -include $(wildcard dv/tb/tb.mk)
 -include $(wildcard dv/model/model.mk)
+-include $(wildcard dv/mutants/mutants.mk)
 
 # Reduced build used by proofs and fast top-level runs
 SMALL_PARAMS := -GMAX_RANGE=64 -GMAX_DOPPLER=16

@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+"""Draw planted-fault lines for a set of units and append them to the table.
+
+Candidate lines are RTL statements that hold one of the fixed operators
+below. Lines are drawn with shuf from a seeded byte stream, half from the
+control units and half from the datapath units, and each drawn line gets
+the first operator of the list that applies to it. Rows are only ever
+added, so earlier draws keep their identifiers.
+"""
+
+import argparse
+import csv
+import hashlib
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+# Fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<=\s)<(?=\s)", "<="),
+    ("gt-to-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("ge-to-gt", r"(?<=\s)>=(?=\s)", ">"),
+    ("add-to-sub", r"(?<=\s)\+(?=\s)", "-"),
+    ("sub-to-add", r"(?<=\s)-(?=\s)", "+"),
+    ("not-removed", r"!(?=[A-Za-z_(])", ""),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("bitand-to-or", r"(?<=\s)&(?=\s)", "|"),
+    ("bitor-to-and", r"(?<=\s)\|(?=\s)", "&"),
+]
+
+SKIP = re.compile(
+    r"^\s*(//|`|input\b|output\b|inout\b|parameter\b|localparam\b|module\b|"
+    r"endmodule\b|reg\b|wire\b|integer\b|genvar\b|/\*|\*)"
+)
+
+FIELDS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver"]
+
+
+# Lines that only load a constant (reset and clear values), loop headers of
+# generate blocks and replication counts give faults that no test can see or
+# that do not build, so they are not drawn
+CONSTANT_LOAD = re.compile(r"<=\s*[{(]*\s*(\w+\s*)?[{(]*\s*\d*'[bdh][0-9a-fA-F_]+[})\s]*;")
+LOOP_HEADER = re.compile(r"^\s*for\s*\(")
+REPLICATION = re.compile(r"\{\s*\([^{}]*[-+][^{}]*\)\s*\{")
+
+
+def candidates(path: Path):
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        if SKIP.match(text) or not text.strip():
+            continue
+        code = text.split("//", 1)[0]
+        if CONSTANT_LOAD.search(code) or LOOP_HEADER.match(code) or REPLICATION.search(code):
+            continue
+        for name, pattern, _ in OPERATORS:
+            if re.search(pattern, code):
+                yield number, text
+                break
+
+
+def mutate(text: str):
+    code, sep, comment = text.partition("//")
+    for name, pattern, replacement in OPERATORS:
+        if re.search(pattern, code):
+            return name, re.sub(pattern, replacement, code, count=1) + sep + comment
+    return None, None
+
+
+def shuf_lines(lines, count, seed):
+    # shuf reads the random source from a file, so the stream goes through a
+    # temporary file next to the table
+    tmp = Path(".mutant-random")
+    tmp.write_bytes(hashlib.sha256(seed.encode()).digest() * 65536)
+    try:
+        result = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={tmp}"],
+            input="\n".join(lines).encode(),
+            capture_output=True,
+            check=True,
+        )
+    finally:
+        tmp.unlink()
+    return result.stdout.decode().splitlines()
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--units", default="dv/mutants/units.tsv")
+    parser.add_argument("--draw", required=True, help="names of the units to draw from, comma separated")
+    parser.add_argument("--control", type=int, required=True)
+    parser.add_argument("--datapath", type=int, required=True)
+    parser.add_argument("--seed", required=True)
+    args = parser.parse_args()
+
+    units = {}
+    with open(args.units) as handle:
+        for row in csv.DictReader(handle, delimiter="\t"):
+            units[row["unit"]] = row
+    table = Path(args.table)
+    rows = []
+    if table.exists():
+        with open(table) as handle:
+            rows = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["line"]) for row in rows}
+
+    wanted = args.draw.split(",")
+    for klass, count in (("control", args.control), ("datapath", args.datapath)):
+        pool = []
+        for name in wanted:
+            unit = units[name]
+            if unit["class"] != klass:
+                continue
+            for path in unit["files"].split():
+                for number, _ in candidates(Path(path)):
+                    if (path, str(number)) not in taken:
+                        pool.append(f"{name} {path} {number}")
+        for entry in shuf_lines(pool, count, f"{args.seed}-{klass}"):
+            name, path, number = entry.split()
+            text = Path(path).read_text().splitlines()[int(number) - 1]
+            operator, new = mutate(text)
+            rows.append({
+                "id": f"M{len(rows) + 1:02d}",
+                "unit": name,
+                "class": klass,
+                "file": path,
+                "line": number,
+                "operator": operator,
+                "old": text.strip(),
+                "new": new.strip(),
+                "test": units[name]["test"],
+                "waiver": "",
+            })
+
+    with open(table, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(rows)} rows in {table}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,45 @@
+# Planted-fault runs. Every row of mutants.tsv is a deliberate test bug,
+# applied to a copy of the tree and run against the test named in its row.
+
+MUTANT_JOBS ?= 2
+MUTANT_LIMIT ?= 1200
+MUTANT_CI_UNITS := $(shell cat dv/mutants/ci_units.txt 2>/dev/null)
+
+# Top-level case sets that catch faults in units without a testbench of their own
+MTEST_CTL := ca_back_to_back err_abort_mid_frame ca_range_stride
+MTEST_AXI_WR := ca_two_look ca_snapshot_4k ca_range_edges
+MTEST_ROWBUF := ca_two_look ca_doppler_wrap ca_one_row
+MTEST_GATHER := ca_cap_overflow ca_snapshot_4k
+MTEST_INTEG := ca_two_look ca_saturating_map
+MTEST_DECIDE := ca_two_look est_go_so est_wca
+MTEST_PEAK := ca_saturated_run ca_one_row ca_filter_off_slope
+
+# $(call mutant_cases,NAMES): run the cases, fail unless every one passes
+mutant_cases = $(MAKE) --no-print-directory $(addprefix top-,$(1)) && \
+	$(PYTHON) dv/tb/summarize.py $(TOP_OUT) $(1)
+
+.PHONY: mutants mutants-ci mtest-ctl mtest-axi_wr mtest-rowbuf mtest-gather mtest-integ mtest-decide mtest-peak
+
+mtest-ctl:
+	$(call mutant_cases,$(MTEST_CTL))
+mtest-axi_wr:
+	$(call mutant_cases,$(MTEST_AXI_WR))
+mtest-rowbuf:
+	$(call mutant_cases,$(MTEST_ROWBUF))
+mtest-gather:
+	$(call mutant_cases,$(MTEST_GATHER))
+mtest-integ:
+	$(call mutant_cases,$(MTEST_INTEG))
+mtest-decide:
+	$(call mutant_cases,$(MTEST_DECIDE))
+mtest-peak:
+	$(call mutant_cases,$(MTEST_PEAK))
+
+# Every row of the table
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --limit $(MUTANT_LIMIT)
+
+# Rows of the units whose own tests pass, as CI runs them
+mutants-ci:
+	@test -n "$(MUTANT_CI_UNITS)" || { echo "no units listed in dv/mutants/ci_units.txt"; exit 1; }
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --limit $(MUTANT_LIMIT) --units "$(MUTANT_CI_UNITS)"
