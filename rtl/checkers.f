@@ -12,3 +12,4 @@ rtl/checkers/anm_peak_chk.sv
 rtl/checkers/anm_gather_chk.sv
 rtl/checkers/anm_apb_chk.sv
 rtl/checkers/anm_axi_chk.sv
+rtl/checkers/anm_cfar_chk.sv
