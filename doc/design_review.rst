@@ -7,8 +7,9 @@ worked concrete cases through it to break it, and the estimator and filter edge
 rules were reviewed again when the interface specification was written. Each row
 below is one failing case that was found, with the fix that went into the plan
 or the specification and the test or run that covers it. Rows 1 to 12 come from
-the plan review and rows 13 to 16 from the second review. A row's last column is
-filled in with the test's name when that test lands.
+the plan review and rows 13 to 16 from the second review. The last column names the
+test, measurement or proof that covers each row; all of them run in CI except
+the proofs, which run with ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +28,10 @@ filled in with the test's name when that test lands.
      - The slot of fill index i is freed after the scan of CUT row
        min(i, D-1). Slot states, indices, running sums and os windows are
        cleared at every job start, and all slots are free at job end.
-     - Planned: back-to-back jobs with different D and W, with a checker that
-       every slot is free at job end
+     - Top-level case ca_back_to_back (five jobs, different D and W); the row
+       buffer checker asserts every slot free at the end of each frame; proof
+       formal-rowbuf (no slot in use is overwritten)
+
    * - 2
      - GO and SO read the table entry of the winning half's count. With Tr = 8
        and Td = 0 an edge cell that sees one half used the interior GO entry,
@@ -38,16 +41,19 @@ filled in with the test's name when that test lands.
      - The index is the number of cells looked at: n1+n2 for GO and SO, the
        window count for CMLD and 64+n1-n2 for WCA. R >= 2*(Tr+Gr)+1 is required
        so that only one side is ever cut off.
-     - Planned: false-alarm measurement for GO and SO over full rows with
-       edges, and model against RTL on edge cells for every estimator
+     - make targets (GO and SO false-alarm rate over full rows with edges);
+       top-level cases est_go_so, est_wca, est_os_cmld compare edge cells with
+       the model
+
    * - 3
      - The AXI read buffer is written and read on every beat, but the ASAP7
        macros have one port. As one macro it gives 0.5 beat a cycle and a
        39 ms frame.
      - High
      - The buffer is two one-port banks or one double-width word.
-     - Planned: throughput test at 200 cycles of read latency and 10% R stalls,
-       passing at 6.8 samples a cycle or more
+     - Top-level case throughput_packed (7.10 samples a cycle, limit 6.8); unit
+       test test-axi_rd checks 0.9 beat a cycle
+
    * - 4
      - With range_stride other than 768 each cell is a 24-beat run. Cut 16+8,
        16 bursts in flight hold only 192 beats, and cells that cross 4 KB split
@@ -55,15 +61,17 @@ filled in with the test's name when that test lands.
      - Medium
      - A piece of up to 24 beats goes out as one burst, longer pieces as
        16-beat bursts, cut at 4 KB. Buffer space is reserved in beats.
-     - Planned: throughput test with range_stride = 256*768 and a base that
-       makes cells cross 4 KB
+     - Top-level case throughput_cell_runs (7.04 samples a cycle, limit 6.8)
+
    * - 5
      - A job that finished into a full result queue waited for software, so
        either the watchdog killed a good job or the job-end bound depended on
        software and could not be proved.
      - Medium
      - A job starts only when it can reserve its result entry.
-     - Planned: five jobs pushed with no result popped, and the job-end proof
+     - Top-level case ca_five_jobs_no_pop; proof formal-ctl (job end within its
+       bound)
+
    * - 6
      - A job that the watchdog ended could still have write bursts in flight,
        which landed later in memory that software had reused.
@@ -71,16 +79,19 @@ filled in with the test's name when that test lands.
      - A job is reported ended only when all its AXI transactions have
        completed. The timeout cause is raised at once and OUTSTANDING shows what
        is in flight. The bound proof assumes a peer with a stated latency.
-     - Planned: watchdog expiry while the memory model holds back a write
-       response, checking that no write lands after the result
+     - Top-level case err_watchdog_holdb (held write responses, the job ends
+       only after they are released)
+
    * - 7
      - SNR depended on the look count and the estimator. A 10 dB target read
        13 dB with two looks and 1.1 dB low under OS.
      - Medium
      - SNR is the mean CUT of the participating looks over their mean CA noise
        per cell, whatever the estimator.
-     - Planned: SNR against the double-precision model for one, two and four
-       looks and every estimator
+     - Top-level cases ca_snr_looks (one, two and four looks) and est_go_so,
+       est_wca, est_cc, est_os_cmld, est_pooled (SNR within 2 LSB of the
+       double-precision model for every estimator)
+
    * - 8
      - With the filter off, an interpolation offset on a slope could reach 2^32
        bins, which an 11-stage divider cannot resolve to 2^-9.
@@ -88,37 +99,42 @@ filled in with the test's name when that test lands.
      - An axis offset is computed only where the centre is at least both
        neighbours and the curvature is negative, so it stays within half a
        bin. Otherwise it is 0.
-     - Planned: filter-off test on monotone slopes
+     - Top-level case ca_filter_off_slope
+
    * - 9
      - Pooled WCA over four saturating looks needs a 57-bit Z and an 81-bit
        product, two bits more than planned.
      - Medium
      - Widths are 57 bits for pooled Z, 81 for T*Z and 73 for the CUT side.
-     - Planned: saturating maps with pooled WCA, weights near 4 and a full
-       table entry
+     - Top-level case est_pooled (pooled WCA on four saturating looks, weights
+       near 4, full table entries)
+
    * - 10
      - One pooled row served every look count and estimator. Pooled jobs with
        L = 2 and L = 4 and the same n_pool shared an entry, so one of them ran
        at 30 times its design false-alarm rate.
      - Low
      - Every job names its own threshold row and pooled region.
-     - Planned: a queue of jobs with different estimators and look counts,
-       each compared with the model
+     - Top-level cases ca_rows_and_looks and est_pooled (jobs naming their own
+       rows, one to four looks)
+
    * - 11
      - SNR was undefined for a zero noise sum or a zero CUT sum, which occurs at
        a noise mean of 2^10 under OS with k = 1.
      - Low
      - A zero noise sum gives the largest code, a zero CUT sum the smallest,
        and each sets its record flag.
-     - Planned: directed cells with zero windows and zero CUTs
+     - Top-level case ca_zero_cells
+
    * - 12
      - Read-back words go into the slots by read-modify-write at two port
        cycles a word. At W = 11 that is about 45,000 cycles, 0.6% of a
        two-look frame.
      - Low
      - Accepted, and the cost is stated in the architecture.
-     - Planned: the full-frame throughput measurement at reduced range reports
-       it
+     - Top-level cases throughput_packed and throughput_cell_runs measure the
+       rate over whole frames with the read-back included
+
    * - 13
      - One look, CA, Tr = 8, Gr = 1, Td = 0, T = 12.45, cells 100 to 103
        saturated. Only 101 and 102 are declared, and under "strictly greater
@@ -128,8 +144,9 @@ filled in with the test's name when that test lands.
      - An equal neighbour suppresses the CUT only if it precedes it in scan
        order and was itself declared. Peak keeps the fused decisions of the
        previous row and of row 0.
-     - Planned: this saturated plateau, checking one record at cell 101, plus
-       random plateaus against the model
+     - Top-level case ca_saturated_run (one record at the first declared cell
+       of the run)
+
    * - 14
      - SO with Tr = 8 and Td = 0 at r = Gr+1 has one cell in its leading half.
        A false-alarm rate of 1e-4 needs a multiplier near 10,000, but UQ8.16
@@ -138,8 +155,9 @@ filled in with the test's name when that test lands.
      - Medium
      - SO skips a half whose range arm is cut off by the edge and uses the full
        half alone, with a multiplier near 17.
-     - Planned: SO false-alarm measurement over full rows with edges, and SO
-       edge cells against the model
+     - make targets (SO false-alarm rate over full rows with edges); top-level
+       case est_go_so
+
    * - 15
      - WCA with a = 1, b = 0, Tr = 8, Gr = 2, Td = 0 at r = 0 to 2 gives Z = 0
        with m = 8, so every edge cell is declared and noise fills the cap.
@@ -147,8 +165,8 @@ filled in with the test's name when that test lands.
      - A half counts as used only if its weight is non-zero, and there is no
        decision when no used half has a cell. The pooled test follows the same
        rule.
-     - Planned: WCA with one zero weight on a noise map, checking no records at
-       the edge and the count against the model
+     - Top-level case est_wca (b = 0 job: no decision at the first range cells)
+
    * - 16
      - A job with D = 1 and the filter on never reports a detection, because
        row d-1 wraps onto the CUT itself. With D = 2 two equal cells reject each
@@ -156,5 +174,4 @@ filled in with the test's name when that test lands.
      - Medium
      - The scan-order tie rule, and a neighbour that is the CUT itself is
        ignored.
-     - Planned: jobs with D = 1 and D = 2, filter on, targets and equal pairs,
-       against the model
+     - Top-level case ca_one_row (D = 1 and D = 2, filter on)
