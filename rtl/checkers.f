@@ -13,3 +13,4 @@ rtl/checkers/anm_gather_chk.sv
 rtl/checkers/anm_apb_chk.sv
 rtl/checkers/anm_axi_chk.sv
 rtl/checkers/anm_cfar_chk.sv
+rtl/checkers/anm_ctl_bound_chk.sv

@@ -1,0 +1,520 @@
+// Formal wrapper: every job of the sequencer ends, done or in error, within a bound
+
+`include "anm_defs.vh"
+
+module anm_ctl_formal #(
+    // PROGRESS = 0 keeps only the drain assumption, so scan, gather and the
+    // AXI peer may stall the frame for ever and the watchdog has to end the
+    // job. PROGRESS = 1 adds progress on the normal path. REACH picks the
+    // goal of a reach run and turns the properties off.
+    parameter PROGRESS = 0,
+    parameter REACH = 0
+) (
+    input logic clk,
+
+    // Free stimulus
+    input logic                     job_pending_in,
+    input logic [             31:0] budget_in,
+    input logic                     abort_in,
+    input logic                     rd_err_in,
+    input logic                     wr_err_in,
+    input logic                     cmd_ready_in,
+    input logic                     map_row_ack_in,
+    input logic                     scan_done_in,
+    input logic                     frame_done_in,
+    input logic [              4:0] idle_in,
+    input logic [`ANM_TENTRY_W-1:0] table_data_in,
+
+    // Job fields, sampled at job_start
+    input logic [ 2:0] looks_in,
+    input logic [ 2:0] est_in,
+    input logic [ 2:0] fuse_k_in,
+    input logic        pooled_in,
+    input logic [ 9:0] range_in,
+    input logic [ 8:0] doppler_in,
+    input logic [ 5:0] tr_in,
+    input logic [ 2:0] gr_in,
+    input logic [ 3:0] td_in,
+    input logic [ 1:0] gd_in,
+    input logic [ 6:0] osk_in,
+    input logic [12:0] cap_in,
+    input logic [ 7:0] stride_in,
+    input logic        misaligned_in
+);
+
+  // Sizes: a frame of at most 4 cells by 3 rows keeps the run short, and
+  // every valid job then has W = 1
+  localparam int MAX_RANGE = 4;
+  localparam int MAX_DOPPLER = 3;
+  localparam int LOOKS = `ANM_MAX_LOOKS;
+
+  // Environment latencies in cycles
+  localparam int D_AXI = 4;
+  localparam int CMD_WAIT = 2;
+  localparam int ACK_WAIT = 4;
+  localparam int DONE_WAIT = 4;
+
+  // Bounds under proof. After an abort or bus error the job ends within
+  // DRAIN cycles, where a stop in the load cycle is the slowest by one. With
+  // a budget B the job ends within B + D_AXI + 3 cycles of job_start, which
+  // is WATCHDOG_DRAIN cycles after the budget runs out.
+  localparam int DRAIN = D_AXI + 3;
+  localparam int WATCHDOG_DRAIN = D_AXI + 2;
+
+  // Reset in the first cycle only. Every register of the sequencer that has
+  // no reset starts from any value.
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  // Job shadow: new fields appear the cycle after job_start and hold until
+  // the next job_start
+  logic [2:0] looks_reg;
+  logic [2:0] est_reg;
+  logic [2:0] fuse_k_reg;
+  logic pooled_reg;
+  logic [9:0] range_reg;
+  logic [8:0] doppler_reg;
+  logic [5:0] tr_reg;
+  logic [2:0] gr_reg;
+  logic [3:0] td_reg;
+  logic [1:0] gd_reg;
+  logic [6:0] osk_reg;
+  logic [12:0] cap_reg;
+  logic [7:0] stride_reg;
+  logic misaligned_reg;
+
+  wire job_start;
+
+  always_ff @(posedge clk) begin
+    if (job_start) begin
+      looks_reg      <= looks_in;
+      est_reg        <= est_in;
+      fuse_k_reg     <= fuse_k_in;
+      pooled_reg     <= pooled_in;
+      range_reg      <= range_in;
+      doppler_reg    <= doppler_in;
+      tr_reg         <= tr_in;
+      gr_reg         <= gr_in;
+      td_reg         <= td_in;
+      gd_reg         <= gd_in;
+      osk_reg        <= osk_in;
+      cap_reg        <= cap_in;
+      stride_reg     <= stride_in;
+      misaligned_reg <= misaligned_in;
+    end
+  end
+
+  // Addresses play no part in the sequencing, so the bases are zero and only
+  // the range stride of each look is chosen: packed (768), one run per cell
+  // (1024) or too short (32). The misaligned flag sets bit 0 of the record base.
+  function automatic logic [31:0] range_stride(input logic [1:0] choice);
+    case (choice)
+      2'd0:    range_stride = 32'd768;
+      2'd2:    range_stride = 32'd32;
+      default: range_stride = 32'd1024;
+    endcase
+  endfunction
+
+  logic [`ANM_JOB_W-1:0] job_cfg;
+
+  always_comb begin
+    job_cfg = '0;
+    job_cfg[`ANM_JOB_LOOKS] = looks_reg;
+    job_cfg[`ANM_JOB_EST] = est_reg;
+    job_cfg[`ANM_JOB_FUSE_K] = fuse_k_reg;
+    job_cfg[`ANM_JOB_POOLED] = pooled_reg;
+    job_cfg[`ANM_JOB_RANGE] = range_reg;
+    job_cfg[`ANM_JOB_DOPPLER] = doppler_reg;
+    job_cfg[`ANM_JOB_TR] = tr_reg;
+    job_cfg[`ANM_JOB_GR] = gr_reg;
+    job_cfg[`ANM_JOB_TD] = td_reg;
+    job_cfg[`ANM_JOB_GD] = gd_reg;
+    job_cfg[`ANM_JOB_OSK] = osk_reg;
+    job_cfg[`ANM_JOB_CAP] = cap_reg;
+    job_cfg[`ANM_JOB_REC_BASE] = {39'd0, misaligned_reg};
+    for (int l = 0; l < LOOKS; l++) begin
+      job_cfg[`ANM_JOB_DSTRIDE_LSB(l)+:32] = 32'd4096;
+      job_cfg[`ANM_JOB_RSTRIDE_LSB(l)+:32] = range_stride(stride_reg[2*l+:2]);
+    end
+  end
+
+  // Design
+  wire job_clear;
+  wire unwind;
+  wire job_end;
+  wire [`ANM_RES_W-1:0] end_status;
+  wire [`ANM_CFGERR_W-1:0] cfg_err;
+  wire timeout;
+  wire ctl_busy;
+  wire ctl_unwinding;
+  wire table_busy;
+  wire tbl_rd_en;
+  wire [`ANM_TADDR_W-1:0] tbl_rd_addr;
+  wire sh_wr_en;
+  wire sh_wr_pooled;
+  wire [8:0] sh_wr_addr;
+  wire [`ANM_TENTRY_W-1:0] sh_wr_data;
+  wire kp_wr_en;
+  wire [`ANM_KP_ADDR_W-1:0] kp_wr_addr;
+  wire [`ANM_KP_W-1:0] kp_wr_data;
+  wire rd0_cmd_valid;
+  wire [`ANM_ADDR_W-1:0] rd0_cmd_addr;
+  wire [`ANM_BEATS_W-1:0] rd0_cmd_beats;
+  wire [`ANM_RTAG_W-1:0] rd0_cmd_tag;
+
+  anm_ctl #(
+      .MAX_RANGE  (MAX_RANGE),
+      .MAX_DOPPLER(MAX_DOPPLER)
+  ) u_ctl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_cfg        (job_cfg),
+      .job_pending    (job_pending_in),
+      .watchdog_budget(budget_in),
+      .abort_req      (abort_in),
+      .job_start      (job_start),
+      .job_clear      (job_clear),
+      .unwind         (unwind),
+      .job_end        (job_end),
+      .end_status     (end_status),
+      .cfg_err        (cfg_err),
+      .timeout        (timeout),
+      .ctl_busy       (ctl_busy),
+      .ctl_unwinding  (ctl_unwinding),
+      .table_busy     (table_busy),
+      .tbl_rd_en      (tbl_rd_en),
+      .tbl_rd_addr    (tbl_rd_addr),
+      .tbl_rd_data    (table_data_in),
+      .sh_wr_en       (sh_wr_en),
+      .sh_wr_pooled   (sh_wr_pooled),
+      .sh_wr_addr     (sh_wr_addr),
+      .sh_wr_data     (sh_wr_data),
+      .kp_wr_en       (kp_wr_en),
+      .kp_wr_addr     (kp_wr_addr),
+      .kp_wr_data     (kp_wr_data),
+      .rd0_cmd_valid  (rd0_cmd_valid),
+      .rd0_cmd_ready  (cmd_ready_in),
+      .rd0_cmd_addr   (rd0_cmd_addr),
+      .rd0_cmd_beats  (rd0_cmd_beats),
+      .rd0_cmd_tag    (rd0_cmd_tag),
+      .map_row_ack    (map_row_ack_in),
+      .scan_done      (scan_done_in),
+      .frame_done     (frame_done_in),
+      .rd_err_valid   (rd_err_in),
+      .wr_err_valid   (wr_err_in),
+      .rd_idle        (idle_in[0]),
+      .wr_idle        (idle_in[1]),
+      .int_idle       (idle_in[2]),
+      .rb_idle        (idle_in[3]),
+      .gth_idle       (idle_in[4])
+  );
+
+  // Job bookkeeping. A job is open from the cycle after job_start up to and
+  // including its job_end cycle. Our watchdog copy counts down in step
+  // with the design's own, so the induction can tie the two bit for bit.
+  logic job_open_reg;
+  logic [2:0] job_age_reg;
+  logic budget_set_reg;
+  logic [31:0] watch_reg;
+  logic [3:0] overrun_reg;
+  logic command_seen_reg;
+  logic stop_seen_reg;
+  logic [3:0] stop_age_reg;
+  logic [2:0] unwind_age_reg;
+
+  // An abort or bus error in the job_start cycle belongs to no running job
+  wire stop_event = job_open_reg && (abort_in || rd_err_in || wr_err_in);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_open_reg <= 1'b0;
+      job_age_reg <= '0;
+      budget_set_reg <= 1'b0;
+      watch_reg <= '0;
+      overrun_reg <= '0;
+      command_seen_reg <= 1'b0;
+      stop_seen_reg <= 1'b0;
+      stop_age_reg <= '0;
+      unwind_age_reg <= '0;
+    end else begin
+      if (job_start) begin
+        job_open_reg <= 1'b1;
+      end else if (job_end) begin
+        job_open_reg <= 1'b0;
+      end
+
+      if (job_start) begin
+        job_age_reg <= 3'd1;
+      end else if (job_open_reg && job_age_reg != 3'd7) begin
+        job_age_reg <= job_age_reg + 1'b1;
+      end
+
+      // watch_reg reaches zero B cycles after the first cycle of the job
+      if (job_start) begin
+        budget_set_reg <= (budget_in != '0);
+        watch_reg <= budget_in;
+        overrun_reg <= '0;
+      end else if (job_open_reg) begin
+        if (watch_reg != '0) begin
+          watch_reg <= watch_reg - 1'b1;
+        end else if (overrun_reg != 4'hF) begin
+          overrun_reg <= overrun_reg + 1'b1;
+        end
+      end
+
+      if (job_start) begin
+        command_seen_reg <= 1'b0;
+      end else if (rd0_cmd_valid) begin
+        command_seen_reg <= 1'b1;
+      end
+
+      if (job_start) begin
+        stop_seen_reg <= 1'b0;
+        stop_age_reg  <= '0;
+      end else if (stop_event && !stop_seen_reg) begin
+        stop_seen_reg <= 1'b1;
+        stop_age_reg  <= 4'd1;
+      end else if (stop_seen_reg && stop_age_reg != 4'hF) begin
+        stop_age_reg <= stop_age_reg + 1'b1;
+      end
+
+      if (!unwind) begin
+        unwind_age_reg <= '0;
+      end else if (unwind_age_reg != 3'd7) begin
+        unwind_age_reg <= unwind_age_reg + 1'b1;
+      end
+    end
+  end
+
+  // Conditions of the previous cycle for the one-cycle rules
+  logic spent_prev_reg;
+  logic drained_prev_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spent_prev_reg   <= 1'b0;
+      drained_prev_reg <= 1'b0;
+    end else begin
+      spent_prev_reg   <= job_open_reg && budget_set_reg && watch_reg == '0;
+      drained_prev_reg <= unwind && unwind_age_reg >= 3'd3 && (&idle_in);
+    end
+  end
+
+  // Environment on every path
+  //   Drain: once unwind has been high for D_AXI cycles, every unit is idle.
+  //   This is the AXI peer answering each outstanding burst within its
+  //   latency, and integ, rowbuf and gather stopping as they are told.
+  wire all_idle = &idle_in;
+
+  always_comb begin
+    if (unwind && unwind_age_reg >= 3'(D_AXI)) begin
+      assume (all_idle);
+    end
+  end
+
+  // Environment on the normal path (PROGRESS = 1)
+  //   A command is accepted after at most CMD_WAIT cycles of waiting.
+  //   map_row_ack comes only for a cube look row already issued, and an
+  //   owed ack comes within ACK_WAIT cycles.
+  //   Within DONE_WAIT cycles of the last read-back command, scan_done,
+  //   frame_done and every idle are high and stay high.
+  logic [3:0] cmd_wait_reg;
+  logic [6:0] acks_owed_reg;
+  logic [3:0] ack_wait_reg;
+  logic [2:0] readback_rows_reg;
+  logic [3:0] done_wait_reg;
+
+  wire cmd_fire = rd0_cmd_valid && cmd_ready_in;
+  wire cmd_mapbk = (rd0_cmd_tag[`ANM_RTAG_SINK] == `ANM_SINK_MAPBK);
+  wire cmd_row_end = rd0_cmd_tag[`ANM_RTAG_ROW_END];
+  wire [1:0] cmd_look = rd0_cmd_tag[`ANM_RTAG_LOOK];
+  wire cube_row_issued = cmd_fire && !cmd_mapbk && cmd_row_end;
+  wire last_look_readback = cmd_fire && cmd_mapbk && ({1'b0, cmd_look} == looks_reg - 3'd1);
+  wire commands_done = (readback_rows_reg == 3'd2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      cmd_wait_reg <= '0;
+      acks_owed_reg <= '0;
+      ack_wait_reg <= '0;
+      readback_rows_reg <= '0;
+      done_wait_reg <= '0;
+    end else begin
+      cmd_wait_reg  <= (rd0_cmd_valid && !cmd_ready_in) ? cmd_wait_reg + 1'b1 : '0;
+
+      acks_owed_reg <= acks_owed_reg + {6'd0, cube_row_issued} - {6'd0, map_row_ack_in};
+      ack_wait_reg  <= (acks_owed_reg != '0 && !map_row_ack_in) ? ack_wait_reg + 1'b1 : '0;
+
+      if (last_look_readback && !commands_done) begin
+        readback_rows_reg <= readback_rows_reg + 1'b1;
+      end
+      if (commands_done && done_wait_reg != 4'hF) begin
+        done_wait_reg <= done_wait_reg + 1'b1;
+      end
+    end
+  end
+
+  generate
+    if (PROGRESS != 0) begin : g_progress
+      always_comb begin
+        if (cmd_wait_reg >= 4'(CMD_WAIT)) begin
+          assume (cmd_ready_in);
+        end
+        if (acks_owed_reg == '0) begin
+          assume (!map_row_ack_in);
+        end
+        if (ack_wait_reg >= 4'(ACK_WAIT)) begin
+          assume (map_row_ack_in);
+        end
+        if (commands_done && done_wait_reg >= 4'(DONE_WAIT)) begin
+          assume (scan_done_in && frame_done_in && all_idle);
+        end
+      end
+    end
+  endgenerate
+
+  // Config errors the wrapper can see for itself: looks, sizes, cap,
+  // estimator 7, a short stride on a used look and the misaligned record base
+  logic short_stride;
+
+  always_comb begin
+    short_stride = 1'b0;
+    for (int l = 0; l < LOOKS; l++) begin
+      if (l < looks_reg && stride_reg[2*l+:2] == 2'd2) short_stride = 1'b1;
+    end
+  end
+
+  wire job_bad = (looks_reg == 3'd0) || (looks_reg > 3'(LOOKS)) || (range_reg == '0) ||
+      (range_reg > 10'(MAX_RANGE)) || (doppler_reg == '0) || (doppler_reg > 9'(MAX_DOPPLER)) ||
+      (cap_reg == '0) || (cap_reg > 13'(`ANM_MAX_CAP)) || (est_reg == 3'd7) || short_stride ||
+      misaligned_reg;
+
+  wire config_end = job_end && (end_status == `ANM_RES_CONFIG);
+
+  // Properties
+  always_comb begin
+    if (rst_n && REACH == 0) begin
+      // 1. With a budget, the job ends within the budget and the drain
+      p_watchdog_bound :
+      assert (!job_open_reg || !budget_set_reg || overrun_reg <= 4'(WATCHDOG_DRAIN));
+
+      // 2. After an abort or a bus error, the job ends within the drain
+      p_stop_bound : assert (!job_open_reg || !stop_seen_reg || stop_age_reg <= 4'(DRAIN));
+
+      // The sequencer's own share of 1 and 2, as the bound checker states it
+      p_watchdog_unwind : assert (!spent_prev_reg || unwind || job_end || !job_open_reg);
+      p_stop_unwind :
+      assert (!job_open_reg || !stop_seen_reg || stop_age_reg < 4'd2 || unwind || job_end);
+      p_drain_end : assert (!drained_prev_reg || job_end);
+
+      // 3. One job_end per job_start, and job_start only when a job is pending
+      p_start_pending : assert (!job_start || job_pending_in);
+      p_start_closed : assert (!job_start || !job_open_reg);
+      p_end_open : assert (!job_end || job_open_reg);
+      p_end_status : assert (!job_end || end_status != `ANM_RES_NONE);
+
+      // 4. A config error ends the job at the check, with no read command
+      p_config_quiet : assert (!config_end || (!command_seen_reg && !rd0_cmd_valid));
+      p_config_early : assert (!config_end || job_age_reg == 3'd3);
+      p_bad_job_quiet : assert (!job_open_reg || !job_bad || !rd0_cmd_valid);
+      p_bad_job_not_done :
+      assert (!job_open_reg || !job_bad || !job_end || end_status != `ANM_RES_DONE);
+    end
+  end
+
+  // Inductive strengthening. These hold in every reachable state and let
+  // k-induction close without walking the 131-cycle table copy.
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_LOAD = 3'd1;
+  localparam [2:0] S_CHECK = 3'd2;
+  localparam [2:0] S_COPY = 3'd3;
+  localparam [2:0] S_RUN = 3'd4;
+  localparam [2:0] S_UNWIND = 3'd5;
+  localparam [2:0] S_END = 3'd6;
+
+  wire [2:0] state = u_ctl.state_reg;
+  wire [`ANM_RES_W-1:0] cause = u_ctl.cause_reg;
+  wire cause_none = (cause == `ANM_RES_NONE);
+  wire live = (state == S_LOAD) || (state == S_CHECK) || (state == S_COPY) || (state == S_RUN);
+  wire copy_idle = !u_ctl.copy_issue_reg && !u_ctl.pipe_valid_reg && !u_ctl.sh_wr_en_reg;
+  wire cfg_clean = (u_ctl.cfg_err_reg == '0);
+  wire status_config = (u_ctl.status_reg == `ANM_RES_CONFIG);
+
+  always_comb begin
+    if (rst_n && REACH == 0) begin
+      h_state : assert (state <= S_END);
+      h_open : assert (job_open_reg == (state != S_IDLE));
+      h_age_load : assert (state != S_LOAD || job_age_reg == 3'd1);
+      h_age_check : assert (state != S_CHECK || job_age_reg == 3'd2);
+      h_cause_load : assert (state != S_LOAD || cause_none);
+      h_cause_run : assert (!(state == S_COPY || state == S_RUN) || cause_none);
+      h_cause_unwind : assert (state != S_UNWIND || !cause_none);
+      h_cause_kind :
+      assert (cause_none || cause == `ANM_RES_BUS || cause == `ANM_RES_TIMEOUT ||
+                             cause == `ANM_RES_ABORTED);
+
+      // Watchdog copy
+      h_wd_enabled : assert (!live || !cause_none || u_ctl.wd_enabled_reg == budget_set_reg);
+      h_wd_count :
+      assert (!live || !cause_none || !budget_set_reg || u_ctl.wd_remaining_reg == watch_reg);
+      h_wd_expired :
+      assert (!live || !cause_none || u_ctl.wd_expired_reg == (budget_set_reg && watch_reg == '0));
+      h_wd_overrun : assert (!live || !cause_none || !budget_set_reg || overrun_reg == '0);
+      h_wd_check : assert (state != S_CHECK || !budget_set_reg || overrun_reg == '0);
+      h_wd_unwind :
+      assert (state != S_UNWIND || !budget_set_reg ||
+              {1'b0, overrun_reg} <= {2'd0, unwind_age_reg} + 5'd1);
+
+      // Stop and drain
+      h_stop_live :
+      assert (!stop_seen_reg || !(state == S_LOAD || state == S_COPY || state == S_RUN));
+      h_stop_check :
+      assert (!stop_seen_reg || state != S_CHECK || (stop_age_reg == 4'd1 && !cause_none));
+      h_stop_unwind :
+      assert (!stop_seen_reg || state != S_UNWIND ||
+              {1'b0, stop_age_reg} <= {2'd0, unwind_age_reg} + 5'd2);
+      h_unwind_age : assert (state != S_UNWIND || unwind_age_reg <= 3'd4);
+      h_unwind_issue : assert (state != S_UNWIND || !u_ctl.copy_issue_reg);
+      h_unwind_pipe : assert (state != S_UNWIND || unwind_age_reg < 3'd1 || !u_ctl.pipe_valid_reg);
+      h_unwind_write : assert (state != S_UNWIND || unwind_age_reg < 3'd2 || !u_ctl.sh_wr_en_reg);
+      h_unwind_table : assert (state != S_UNWIND || unwind_age_reg < 3'd3 || !u_ctl.table_busy_reg);
+      h_copy_busy : assert (state != S_COPY || u_ctl.table_busy_reg || copy_idle);
+      h_copy_idle :
+      assert (!(state == S_IDLE || state == S_LOAD || state == S_CHECK ||
+                              state == S_RUN || state == S_END) || copy_idle);
+
+      // Commands and config errors
+      h_cmd_run : assert (!rd0_cmd_valid || state == S_RUN);
+      h_cmd_early :
+      assert (!(state == S_LOAD || state == S_CHECK || state == S_COPY) || !command_seen_reg);
+      h_cmd_clean : assert (!command_seen_reg || cfg_clean);
+      h_cfg_run : assert (!(state == S_COPY || state == S_RUN) || cfg_clean);
+      h_cfg_bad : assert (!job_bad || state == S_IDLE || state == S_LOAD || !cfg_clean);
+      h_end_config :
+      assert (state != S_END || !status_config || (job_age_reg == 3'd3 && !command_seen_reg));
+      h_end_clean : assert (state != S_END || u_ctl.status_reg != `ANM_RES_DONE || cfg_clean);
+    end
+  end
+
+  // Reach goals, run as BMC tasks that expect a failure: a frame that
+  // completes, and a timeout after the first read command
+  generate
+    if (REACH == 1) begin : g_reach_done
+      always_comb begin
+        if (rst_n) begin
+          r_done : assert (!(job_end && end_status == `ANM_RES_DONE));
+        end
+      end
+    end else if (REACH == 2) begin : g_reach_timeout
+      always_comb begin
+        if (rst_n) begin
+          r_timeout : assert (!(job_end && end_status == `ANM_RES_TIMEOUT && command_seen_reg));
+        end
+      end
+    end
+  endgenerate
+
+endmodule
