@@ -289,10 +289,11 @@ Bit   Field     Access  Reset  Set when
 WATCHDOG
 --------
 
-Bits [31:0] hold a budget in clock cycles, RW, reset 0. A job samples the value
-when it starts. The watchdog counts the cycles from the job's start and expires
-when the count reaches the budget while the job is neither ended nor unwinding.
-A budget of 0 disables it. Writes never affect a job that has already started.
+Bits [31:0] hold a budget B in clock cycles, RW, reset 0. A job samples the
+value when it starts. The watchdog expires B+1 cycles after the cycle in which
+the job starts, unless the job has ended or is unwinding by then, and the
+TIMEOUT cause is set within two cycles of the expiry. A budget of 0 disables
+it. Writes never affect a job that has already started.
 
 ERR_INFO and ERR_ADDR
 ---------------------
