@@ -28,3 +28,11 @@ $(addprefix vlt-top-,$(TOP_CASE_NAMES)): vlt-top-%: $(VLT_TOP_BIN)
 
 test-top-verilator: $(addprefix vlt-top-,$(TOP_CASE_NAMES))
 	@$(PYTHON) dv/tb/summarize.py $(VLT_TOP_DIR) $(TOP_CASE_NAMES)
+
+# Two cases in every test run keep the testbench working under Verilator
+VLT_TOP_SMOKE := ca_one_look ca_two_look
+TOP_TESTS += test-verilator
+
+.PHONY: test-verilator
+test-verilator: $(addprefix vlt-top-,$(VLT_TOP_SMOKE))
+	@$(PYTHON) dv/tb/summarize.py $(VLT_TOP_DIR) $(VLT_TOP_SMOKE)
