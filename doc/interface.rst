@@ -673,8 +673,7 @@ lies in [-0.5, 0.5], and ROFF is delta*4096. Otherwise ROFF is 0. The
 Doppler offset follows the same rule on P((d-1) mod D, r), P(d, r) and
 P((d+1) mod D, r). These rows wrap, so there is no edge condition, and with
 D <= 2 the offset is always 0. An offset may differ from
-the double-precision value of delta*4096 by at most 8 LSB (2^-9 bin). In builds
-without the interpolator both offsets are 0.
+the double-precision value of delta*4096 by at most 8 LSB (2^-9 bin).
 
 SNR
 ---
