@@ -160,9 +160,12 @@ module anm_winsum_look #(
   end
 
   // Sum terms
-  wire [SUM_W-1:0] lead_raw = {{(SUM_W - DATA_W) {1'b0}}, lead_data};
+  // Synthesis folds a select after the add back into an operand mask, so we
+  // mask the lead operands directly. The kept term masks the valid-masked
+  // word with the raw keep bit, which puts the valid and keep fan-outs side
+  // by side ahead of the carry chain instead of one after the other.
   wire [SUM_W-1:0] lead_value = {{(SUM_W - DATA_W) {1'b0}}, lead_entry[DATA_W-1:0]};
-  wire [SUM_W-1:0] lead_kept = lead_entry[KEEP_BIT] ? lead_value : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] lead_kept = lead_keep ? lead_value : {SUM_W{1'b0}};
   wire [SUM_W-1:0] lag_value = {{(SUM_W - DATA_W) {1'b0}}, lag_entry_reg[DATA_W-1:0]};
   wire [SUM_W-1:0] lag_kept = {{(SUM_W - DATA_W) {1'b0}}, lag_kept_reg};
   wire [SUM_W-1:0] arm_in_value = {{(SUM_W - DATA_W) {1'b0}}, arm_in_entry_reg[DATA_W-1:0]};
@@ -179,19 +182,10 @@ module anm_winsum_look #(
   wire [CNT_W-1:0] arm_out_keep_count = {{(CNT_W - 1) {1'b0}}, arm_out_entry_reg[KEEP_BIT]};
 
   // Running sums
-  // The lagging sums add the lead cell and also leave it out, and its valid
-  // and keep bits pick the result after the add. Those bits fan out too far
-  // to mask an operand in front of the carry chain. In the same way the first
-  // step of a row selects the lead cell alone after the add.
-  wire [SUM_W-1:0] v_with_lead = v_reg + lead_raw - lag_value;
-  wire [SUM_W-1:0] v_without_lead = v_reg - lag_value;
-  wire [SUM_W-1:0] vc_with_lead = vc_reg + lead_raw - lag_kept;
-  wire [SUM_W-1:0] vc_without_lead = vc_reg - lag_kept;
-
   always @(posedge clk) begin
     if (step) begin
-      v_reg  <= first ? lead_value : lead_entry[VALID_BIT] ? v_with_lead : v_without_lead;
-      vc_reg <= first ? lead_kept : lead_entry[KEEP_BIT] ? vc_with_lead : vc_without_lead;
+      v_reg  <= first ? lead_value : v_reg + lead_value - lag_value;
+      vc_reg <= first ? lead_kept : vc_reg + lead_kept - lag_kept;
       u_reg  <= first ? {SUM_W{1'b0}} : u_reg + arm_in_value - arm_out_value;
       uc_reg <= first ? {SUM_W{1'b0}} : uc_reg + arm_in_kept - arm_out_kept;
     end
