@@ -27,28 +27,32 @@ module anm_interp (
 
   integer k;
 
-  // Numerator, curvature and the conditions
+  // Numerator, neighbour sum and the conditions
+  // The curvature 2*centre - left - right is a three-input add, so we add
+  // the neighbours here and subtract them from the doubled centre in the
+  // next stage, where the divisor is formed anyway.
   wire signed [DIFF_W-1:0] slope = $signed({1'b0, right}) - $signed({1'b0, left});
-  wire signed [CURVE_W-1:0] curve = $signed(
-      {1'b0, centre, 1'b0}
-  ) - $signed(
-      {2'b00, left}
-  ) - $signed(
-      {2'b00, right}
-  );
+  wire [DIFF_W-1:0] neighbours = {1'b0, left} + {1'b0, right};
 
   reg signed [DIFF_W-1:0] s1_slope_reg;
-  reg signed [CURVE_W-1:0] s1_curve_reg;
+  reg [DIFF_W-1:0] s1_neighbours_reg;
+  reg [`ANM_FUSED_W-1:0] s1_centre_reg;
   reg s1_peak_reg;
   always @(posedge clk) begin
-    s1_slope_reg <= slope;
-    s1_curve_reg <= curve;
-    s1_peak_reg  <= enable && (centre >= left) && (centre >= right);
+    s1_slope_reg      <= slope;
+    s1_neighbours_reg <= neighbours;
+    s1_centre_reg     <= centre;
+    s1_peak_reg       <= enable && (centre >= left) && (centre >= right);
   end
 
-  // Magnitude and divisor
+  // Curvature, magnitude and divisor
+  wire signed [CURVE_W-1:0] curve = $signed(
+      {1'b0, s1_centre_reg, 1'b0}
+  ) - $signed(
+      {1'b0, s1_neighbours_reg}
+  );
   wire [DIFF_W-1:0] slope_abs = s1_slope_reg[DIFF_W-1] ? -s1_slope_reg : s1_slope_reg;
-  wire curve_negative = !s1_curve_reg[CURVE_W-1] && (s1_curve_reg != {CURVE_W{1'b0}});
+  wire curve_negative = !curve[CURVE_W-1] && (curve != {CURVE_W{1'b0}});
 
   reg [REM_W-1:0] rem_reg[0:STEPS];
   reg [DEN_W-1:0] den_reg[0:STEPS];
@@ -58,7 +62,7 @@ module anm_interp (
 
   always @(posedge clk) begin
     rem_reg[0]      <= {{(REM_W - DIFF_W) {1'b0}}, slope_abs};
-    den_reg[0]      <= {s1_curve_reg[CURVE_W-1:0], 1'b0};
+    den_reg[0]      <= {curve[CURVE_W-1:0], 1'b0};
     quot_reg[0]     <= {QUOT_W{1'b0}};
     valid_reg[0]    <= s1_peak_reg && curve_negative;
     negative_reg[0] <= s1_slope_reg[DIFF_W-1];
