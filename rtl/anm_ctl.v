@@ -388,20 +388,31 @@ module anm_ctl #(
   reg init_active_reg;
   reg [3:0] init_step_reg;
   reg [ROW_W-1:0] init_multiplier_reg;
-  wire init_multiply = init_active_reg && (init_step_reg < ROW_W);
-  wire init_add_base = init_active_reg && (init_step_reg == ROW_W);
+  // The phase flags are registered because they steer the operands of all
+  // four 40-bit row adders
+  reg init_multiply_reg;
+  reg init_add_base_reg;
+  wire init_multiply = init_multiply_reg;
+  wire init_add_base = init_add_base_reg;
+  wire [3:0] init_step_next = init_step_reg + 4'd1;
   wire init_bit = init_multiplier_reg[ROW_W-1];
   wire init_done = !init_active_reg && !copy_start;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      init_active_reg <= 1'b0;
-      init_step_reg   <= 4'd0;
+      init_active_reg   <= 1'b0;
+      init_step_reg     <= 4'd0;
+      init_multiply_reg <= 1'b0;
+      init_add_base_reg <= 1'b0;
     end else if (copy_start) begin
-      init_active_reg <= 1'b1;
-      init_step_reg   <= 4'd0;
+      init_active_reg   <= 1'b1;
+      init_step_reg     <= 4'd0;
+      init_multiply_reg <= 1'b1;
+      init_add_base_reg <= 1'b0;
     end else if (init_active_reg) begin
-      init_step_reg <= init_step_reg + 4'd1;
+      init_step_reg     <= init_step_next;
+      init_multiply_reg <= (init_step_next < ROW_W);
+      init_add_base_reg <= (init_step_next == ROW_W);
       if (init_step_reg == INIT_STEPS - 1) begin
         init_active_reg <= 1'b0;
       end
