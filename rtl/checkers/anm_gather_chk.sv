@@ -111,6 +111,30 @@ module anm_gather_chk (
       take_beat && !unwind |-> snap_last == last_beat)
   else $error("gather snapshot run length is not 24 beats");
 
+  // Write beats never run ahead of the requests that carry them
+  localparam int BeatCountW = 24;
+  logic [BeatCountW-1:0] beats_requested;
+  logic [BeatCountW-1:0] beats_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      beats_requested <= '0;
+      beats_sent      <= '0;
+    end else begin
+      if (wr_req_valid && wr_req_ready) begin
+        beats_requested <= beats_requested + BeatCountW'(wr_req_beats);
+      end
+      if (wr_data_valid && wr_data_ready) begin
+        beats_sent <= beats_sent + 1'b1;
+      end
+    end
+  end
+
+  a_data_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      wr_data_valid |-> beats_sent < beats_requested)
+  else $error("write beat offered before its request was taken");
+
 endmodule
 
 bind anm_gather anm_gather_chk u_anm_gather_chk (
