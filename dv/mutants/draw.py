@@ -39,7 +39,7 @@ SKIP = re.compile(
     r"endmodule\b|reg\b|wire\b|integer\b|genvar\b|/\*|\*)"
 )
 
-FIELDS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver", "proof"]
 
 
 # Lines that only load a constant (reset and clear values), loop headers of
@@ -135,6 +135,7 @@ def main() -> int:
                 "new": new.strip(),
                 "test": units[name]["test"],
                 "waiver": "",
+                "proof": "",
             })
 
     with open(table, "w", newline="") as handle:

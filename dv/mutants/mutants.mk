@@ -6,13 +6,13 @@ MUTANT_LIMIT ?= 1200
 MUTANT_CI_UNITS := $(shell cat dv/mutants/ci_units.txt 2>/dev/null)
 
 # Top-level case sets that catch faults in units without a testbench of their own
-MTEST_CTL := ca_back_to_back err_abort_mid_frame ca_range_stride
+MTEST_CTL := ca_config_error ca_back_to_back err_abort_mid_frame ca_range_stride
 MTEST_AXI_WR := ca_two_look ca_snapshot_4k ca_range_edges
-MTEST_ROWBUF := ca_two_look ca_doppler_wrap ca_one_row
+MTEST_ROWBUF := ca_doppler_shapes ca_two_look ca_doppler_wrap ca_one_row
 MTEST_GATHER := ca_cap_overflow ca_snapshot_4k
 MTEST_INTEG := ca_two_look ca_saturating_map
-MTEST_DECIDE := ca_two_look est_go_so est_wca
-MTEST_PEAK := ca_saturated_run ca_one_row ca_filter_off_slope
+MTEST_DECIDE := ca_two_look est_go_so est_wca est_pooled
+MTEST_PEAK := ca_doppler_shapes ca_saturated_run ca_one_row ca_filter_off_slope
 
 # $(call mutant_cases,NAMES): run the cases, fail unless every one passes
 mutant_cases = $(MAKE) --no-print-directory $(addprefix top-,$(1)) && \
@@ -34,6 +34,12 @@ mtest-decide:
 	$(call mutant_cases,$(MTEST_DECIDE))
 mtest-peak:
 	$(call mutant_cases,$(MTEST_PEAK))
+
+# Equivalence proof of one surviving row: make mutant-equiv ID=Mnn
+.PHONY: mutant-equiv
+mutant-equiv:
+	@test -n "$(ID)" || { echo "give ID=Mnn"; exit 1; }
+	$(PYTHON) dv/mutants/equiv.py --id $(ID) --work $(BUILD_DIR)/mutant-equiv
 
 # Every row of the table
 mutants:

@@ -75,6 +75,8 @@ def run_row(row, files, work: Path, limit: int):
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
     log = (test.stdout + test.stderr).splitlines()
+    if any("No rule to make target" in line for line in log):
+        return row["id"], "build-error", "test target missing"
     status = "killed" if test.returncode != 0 else "survived"
     return row["id"], status, log[-1] if log else ""
 
@@ -83,6 +85,7 @@ def main() -> int:
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", default="", help="only rows of these units, comma separated")
+    parser.add_argument("--ids", default="", help="only these rows, comma separated")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per run")
@@ -93,6 +96,9 @@ def main() -> int:
     if args.units:
         keep = set(filter(None, re.split(r"[,\s]+", args.units)))
         rows = [row for row in rows if row["unit"] in keep]
+    if args.ids:
+        wanted = set(filter(None, re.split(r"[,\s]+", args.ids)))
+        rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         print("no mutant rows selected")
         return 1
@@ -108,9 +114,12 @@ def main() -> int:
     for ident, status, note in results:
         row = by_id[ident]
         waived = row.get("waiver", "").strip()
+        proof = row.get("proof", "").strip()
         print(f"{ident}\t{row['unit']}\t{row['test']}\t{status}\t{note[:100]}")
         if status == "killed":
             killed += 1
+        elif status == "survived" and proof:
+            print(f"    proved equivalent: {proof}")
         elif status == "survived" and waived:
             print(f"    waived: {waived}")
         else:
