@@ -27,6 +27,7 @@ mtest-axi_wr:
 mtest-rowbuf:
 	$(call mutant_cases,$(MTEST_ROWBUF))
 mtest-gather:
+	$(MAKE) --no-print-directory test-gather
 	$(call mutant_cases,$(MTEST_GATHER))
 mtest-integ:
 	$(call mutant_cases,$(MTEST_INTEG))
