@@ -69,7 +69,7 @@ make lint && make elab && make -j"$(nproc)" test && make mutants-ci MUTANT_JOBS=
 | `make elab` | Synthesis read of the whole design, refusing latches, loops, undriven and multiply driven nets |
 | `make test` | Unit testbenches, model tests, target measurements and every top-level case, each from unknown and from random start state; ends with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs |
-| `make mutants`, `make mutants-ci` | Planted-fault runs of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), all rows or the rows of the units listed in `dv/mutants/ci_units.txt` |
+| `make mutants`, `make mutants-ci`, `make mutant-equiv ID=...` | Planted-fault runs of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), all rows or the rows of the units listed in `dv/mutants/ci_units.txt`, and the equivalence proof of a surviving row |
 | `make synth-units`, `make synth` | Synthesis of each unit, or of the whole design, at the slow corner |
 | `make pnr-unit UNIT=...` | Layout of one synthesized unit |
 
@@ -87,7 +87,7 @@ samples a cycle over whole two-look frames at 200 cycles of read latency with
 | CA detection probability, Swerling 1, N = 16, 5 to 20 dB | `make targets` | largest difference 0.0013 | within 0.02 of the closed form |
 | Two-look AND fusion detection probability | `make targets` | largest difference 0.0016 | within 0.02 of the product form |
 | SNR field and offsets against the double-precision model | `make test-top` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
-| Planted faults killed | `make mutants-ci` | 28 of 30, 2 waived as equivalent | every fault killed or proved equivalent, at most 2 waived |
+| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22` | 27 of 30 killed, 1 proved equivalent, 2 waived as equivalent | every fault killed or proved equivalent, at most 2 waived |
 | Whole design at the slow corner against 3,125 ps (491,006 cells, 163,301 um^2 with the RAM macros) | `make synth` | worst slack +5.7 ps on the timed netlist | no negative slack |
 
 At 7.10 samples a cycle the default two-look frame of 50.3 million samples
@@ -101,4 +101,4 @@ takes 7.1 million cycles, 22 ms at 320 MHz, against the 30 ms budget.
 | The whole design meets the clock by 5.7 ps on the timed netlist and by 15 ps on the layout estimate | Thin margin; the paths nearest the limit are the sorted-window sum tree and the row-address adders of the sequencer |
 | Line and branch coverage are not measured yet, and the proofs (`make formal`, all passing) are not part of CI yet | They join CI after this release, as planned; the testbench already runs under Verilator in every test run |
 | The proofs run at small sizes: the read master bounded at 15 cycles (pools of 4 and 2 beats), the row buffer bounded at 44 cycles on one pinned frame, the window sums unbounded at Tr <= 2, Gr <= 1, R <= 8 with 2-bit cells, the sorted window unbounded at 9 slots, the sequencer unbounded at MAX_RANGE 4, MAX_DOPPLER 3 with a peer that drains within 4 cycles | Larger sizes did not finish within 20 minutes; the same properties run as bound assertions in every simulation |
-| CI takes longer than ten minutes | Every top-level case runs twice (from unknown and from random start state) and the 30 planted faults run top-level cases |
+| CI takes longer than the ten minutes aimed at: `.ci/run` took 10 min 37 s on eight cores (63 CPU-minutes), so about 35 minutes on two | Every top-level case runs twice (from unknown and from random start state) and the 30 planted faults run top-level cases |
