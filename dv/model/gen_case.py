@@ -25,6 +25,7 @@ MAP_OFFSET = 0x2000_0000
 MAP_REGION = 0x0010_0000
 REC_OFFSET = 0x2100_0000
 SNAP_OFFSET = 0x2200_0000
+STATUS_JOB_FIELDS = 0x77F  # BUSY, HALTED, TABLE_BUSY, UNWINDING, JOBQ, RESQ
 STATUS_NAMES = {"DONE": am.RES_DONE, "CONFIG": am.RES_CONFIG, "BUS": am.RES_BUS,
                 "TIMEOUT": am.RES_TIMEOUT, "ABORTED": am.RES_ABORTED}
 
@@ -69,6 +70,13 @@ def build_job(index, spec):
         job.snap_base = base + SNAP_OFFSET + layout.get("snap_offset", 0)
     if "tag" not in spec:
         job.tag = 0x100 + index
+    skew = layout.get("skew", {})
+    for key in ("cube_base", "dstride", "rstride", "map_base"):
+        offsets = skew.get(key, [])
+        setattr(job, key, [value + (offsets[l] if l < len(offsets) else 0)
+                           for l, value in enumerate(getattr(job, key))])
+    job.rec_base += skew.get("rec_base", 0)
+    job.snap_base += skew.get("snap_base", 0)
     if "shift" not in spec:
         mean = spec.get("scene", {}).get("noise_mean", 1024)
         used = max(bin(job.chmask).count("1"), 1)
@@ -127,7 +135,50 @@ def synthesize(job, scene, rng):
         d, r, value = cell[0], cell[1], cell[2]
         for look in (cell[3:] or range(looks)):
             samples[look, d, r] = np.array([value, 0], dtype=np.int16)
+    for cell in scene.get("fill", []):
+        d, r, value_i, value_q = cell[:4]
+        for look in (cell[4:] or range(looks)):
+            samples[look, d, r] = np.array([value_i, value_q], dtype=np.int16)
+    for cell in scene.get("power", []):
+        for look in cell.get("looks", range(looks)):
+            samples[look, cell["d"], cell["r"]] = exact_cell(job, cell, rng)
     return samples
+
+
+def exact_cell(job, cell, rng):
+    """Samples of one cell whose unmasked channel power sums to exactly S.
+
+    S is "sum", or q*2^SHIFT, plus 2^(SHIFT-1) with "half", plus "delta".
+    Masked-out channels hold -32768 in I and Q, so that a channel the mask
+    should drop shows up in the map word.
+    """
+    total = cell.get("sum")
+    if total is None:
+        total = cell["q"] << job.shift
+        if cell.get("half"):
+            if job.shift == 0:
+                raise SystemExit("a half-way sum needs a shift of at least 1")
+            total += 1 << (job.shift - 1)
+        total += cell.get("delta", 0)
+    total = int(total, 0) if isinstance(total, str) else int(total)
+    used = [c for c in range(am.CHANNELS) if (job.chmask >> c) & 1]
+    slots = [(c, part) for part in (0, 1) for c in used]
+    roots = []
+    rest = total
+    while rest > 0:
+        root = min(math.isqrt(rest), 32768)
+        roots.append(root)
+        rest -= root * root
+    if total < 0 or len(roots) > len(slots):
+        raise SystemExit("sum %d does not fit the %d unmasked channels" % (total, len(used)))
+    values = np.full((am.CHANNELS, 2), -32768, dtype=np.int64)
+    for c in used:
+        values[c] = 0
+    for (c, part), root in zip(slots, roots):
+        sign = -1 if root == 32768 or rng.integers(2) else 1
+        values[c, part] = sign * root
+    assert int((values[used] ** 2).sum()) == total
+    return values.astype(np.int16)
 
 
 def store_cube(job, mem, samples):
@@ -219,10 +270,13 @@ def job_cycles(job, cfg, detections):
 #   scene        noise_mean (map LSBs), targets [{d, r, snr_db, looks, model}],
 #                saturate [[d, r, looks...]], zero [[d, r, looks...]],
 #                zero_rows [[look, d]], row_constant [[d, I, looks...]],
-#                constant [[d, r, I, looks...]]
+#                constant [[d, r, I, looks...]], fill [[d, r, I, Q, looks...]],
+#                power [{d, r, sum or q/half/delta, looks}] (exact channel power)
 #   table        {"pfa": p} (default 1e-4), {"const": T} or {"code": entry},
 #                plus "entries" overrides; pool_table the same for the pooled region
-#   layout       base, rstride, dstride, cube_offset, rec_offset, snap_offset
+#   layout       base, rstride, dstride, cube_offset, rec_offset, snap_offset,
+#                skew (byte offsets added per look to cube_base, dstride, rstride,
+#                map_base, and to rec_base and snap_base)
 #   interrupted  the job may stop anywhere (error, abort, reset): its outputs
 #                are preloaded into memory, so a write may happen or not
 #   rejected     pushed but never run, so the model skips it
@@ -413,6 +467,58 @@ class Case:
         samples = job.range * job.doppler * job.looks * am.CHANNELS
         self.script.add("RATE %s %d %d" % (step.get("name", self.name), samples,
                                            step.get("min_milli", 0)))
+
+    def step_config_fault(self, step):
+        """A job that fails its config check: CONFIG result with its CFG_ERR bits,
+        ERROR raised, no AXI error captured, the queue halted. The job given as
+        "then" is pushed while halted, must wait, and runs after RESUME."""
+        s = self.script
+        index = step["job"]
+        if not self.results[index].cfg_err:
+            raise SystemExit("%s: job %d passes its config check" % (self.name, index))
+        self.step_push({"job": index})
+        self.step_result({"job": index, "pop": False})
+        s.read(am.REG_RESULT_STATUS, am.RESULT_VALID | am.RES_CONFIG, 0x800001FF)
+        s.read(am.REG_RESULT_SAT, 0)
+        s.write(am.REG_CTRL, am.CTRL_POP)
+        s.read(am.REG_ERR_INFO, 0)
+        s.read(am.REG_OUTSTANDING, 0)
+        s.read(am.REG_STATUS, am.STATUS_HALTED, STATUS_JOB_FIELDS)
+        s.read(am.REG_IRQ_STATUS, am.IRQ_JOB_END | am.IRQ_ERROR, 7)
+        s.write(am.REG_IRQ_STATUS, 7)
+        then = step.get("then")
+        if then is not None:
+            self.step_push({"job": then})
+            s.add("DELAY %d" % step.get("wait", 2000))
+            s.read(am.REG_STATUS, am.STATUS_HALTED | 1 << 4, STATUS_JOB_FIELDS)
+            s.read(am.REG_RESULT_STATUS, 0)
+            s.read(am.REG_IRQ_STATUS, 0, 7)
+        s.write(am.REG_CTRL, am.CTRL_RESUME)
+        if then is not None:
+            self.step_result({"job": then})
+            s.read(am.REG_IRQ_STATUS, am.IRQ_JOB_END, 7)
+            s.write(am.REG_IRQ_STATUS, 7)
+        s.read(am.REG_STATUS, 0, STATUS_JOB_FIELDS)
+
+    def step_trap(self, step):
+        """Error responses (DECERR) on reads and writes outside the 4 GB blocks
+        that the jobs which pass their checks use. A burst of a failing job then
+        shows as a captured error."""
+        used = set()
+        for job, result in zip(self.jobs, self.results):
+            if result is None or result.cfg_err:
+                continue
+            for look in range(job.looks):
+                used.add(job.cube_base[look] >> 32)
+                used.add(job.map_base[look] >> 32)
+            used.update((job.rec_base >> 32, job.snap_base >> 32))
+        low = 0
+        for block in sorted(used) + [am.ADDR_MASK + 1 >> 32]:
+            if block << 32 > low:
+                for channel in ("R", "B"):
+                    self.script.add("ERR %s %010X %010X 3 0"
+                                    % (channel, low, (block << 32) - 1))
+            low = (block + 1) << 32
 
     def step_check(self, step):
         self.script.add("CHECK")
