@@ -163,14 +163,11 @@ def exact_cell(job, cell, rng):
     total = int(total, 0) if isinstance(total, str) else int(total)
     used = [c for c in range(am.CHANNELS) if (job.chmask >> c) & 1]
     slots = [(c, part) for part in (0, 1) for c in used]
-    roots = []
-    rest = total
-    while rest > 0:
-        root = min(math.isqrt(rest), 32768)
-        roots.append(root)
-        rest -= root * root
-    if total < 0 or len(roots) > len(slots):
+    full = max(0, min((total >> 30) - 3, len(slots) - 4))
+    roots = square_terms(total - (full << 30), min(len(slots) - full, 6))
+    if total < 0 or roots is None:
         raise SystemExit("sum %d does not fit the %d unmasked channels" % (total, len(used)))
+    roots = [32768] * full + roots
     values = np.full((am.CHANNELS, 2), -32768, dtype=np.int64)
     for c in used:
         values[c] = 0
@@ -179,6 +176,22 @@ def exact_cell(job, cell, rng):
         values[c, part] = sign * root
     assert int((values[used] ** 2).sum()) == total
     return values.astype(np.int16)
+
+
+def square_terms(total, count):
+    """At most count squares, each at most 32768^2, that sum to total."""
+    if total == 0:
+        return []
+    if count == 0:
+        return None
+    top = min(math.isqrt(total), 32768)
+    for root in range(top, max(top - 40, 0), -1):
+        if total - root * root > (count - 1) << 30:
+            break
+        rest = square_terms(total - root * root, count - 1)
+        if rest is not None:
+            return [root] + rest
+    return None
 
 
 def store_cube(job, mem, samples):
