@@ -114,15 +114,26 @@ def _half_term(multiplier, own, other, greater):
     """E[exp(-T X) F(X)] (greater) or E[exp(-T X) (1 - F(X))], X the mean of
     `own` cells and F the distribution of the mean of `other` cells."""
     log_scale = own * math.log(own)
-    partial = 0.0
-    for j in range(other):
-        log_term = (j * math.log(other) - math.lgamma(j + 1) + log_scale
-                    + math.lgamma(own + j) - math.lgamma(own)
-                    - (own + j) * math.log(own + multiplier + other))
-        partial += math.exp(log_term)
-    if greater:
-        return (own / (own + multiplier)) ** own - partial
-    return partial
+
+    def term(j):
+        return math.exp(j * math.log(other) - math.lgamma(j + 1) + log_scale
+                        + math.lgamma(own + j) - math.lgamma(own)
+                        - (own + j) * math.log(own + multiplier + other))
+
+    if not greater:
+        return sum(term(j) for j in range(other))
+
+    # The whole series sums to (own/(own+T))^own. We add up its tail from
+    # j = other instead of subtracting the head, which cancels to zero or
+    # below for large windows and large T.
+    ratio = other / (own + multiplier + other)
+    tail = 0.0
+    for j in range(other, other + 100000):
+        value = term(j)
+        tail += value
+        if value <= tail * 1e-17 and (own + j) * ratio < j + 1:
+            break
+    return tail
 
 
 def pfa_two_halves(multiplier, n1, n2, greatest):
