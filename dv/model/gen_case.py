@@ -497,8 +497,10 @@ class Case:
         s.read(am.REG_ERR_INFO, 0)
         s.read(am.REG_OUTSTANDING, 0)
         s.read(am.REG_STATUS, am.STATUS_HALTED, STATUS_JOB_FIELDS)
+        s.add("WAITIRQ 1 4")
         s.read(am.REG_IRQ_STATUS, am.IRQ_JOB_END | am.IRQ_ERROR, 7)
         s.write(am.REG_IRQ_STATUS, 7)
+        s.add("WAITIRQ 0 4")
         then = step.get("then")
         if then is not None:
             self.step_push({"job": then})
@@ -509,6 +511,7 @@ class Case:
         s.write(am.REG_CTRL, am.CTRL_RESUME)
         if then is not None:
             self.step_result({"job": then})
+            s.read(am.REG_CFG_ERR, 0)
             s.read(am.REG_IRQ_STATUS, am.IRQ_JOB_END, 7)
             s.write(am.REG_IRQ_STATUS, 7)
         s.read(am.REG_STATUS, 0, STATUS_JOB_FIELDS)
