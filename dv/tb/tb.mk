@@ -32,3 +32,4 @@ $(addprefix top-,$(addsuffix -random,$(TOP_CASE_NAMES))): top-%-random:
 	$(call top_case,$*,$(TOP_OUT)/$*-random,$(call sim_run_random,$(TOP_TB_F),tb_anm_cfar,$(TOP_SEED),+case=$(TOP_OUT)/$*-random/case,anm_cfar))
 
 include dv/tb/verilator.mk
+include dv/tb/release.mk
