@@ -469,7 +469,8 @@ module anm_axi_wr #(
 
   wire                   b_gather = bq_head[`ANM_ADDR_W+1];
   wire                   b_last = bq_head[`ANM_ADDR_W];
-  wire                   b_bad = b_fire && bq_valid && m_axi_bresp[1];
+  // EXOKAY counts as an error because we never ask for exclusive access
+  wire                   b_bad = b_fire && bq_valid && (m_axi_bresp != `ANM_RESP_OKAY);
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
