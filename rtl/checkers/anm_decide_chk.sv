@@ -5,6 +5,7 @@
 module anm_decide_chk (
     input logic                      clk,
     input logic                      rst_n,
+    input logic                      job_clear,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the window, size and fusion fields are checked
     input logic [    `ANM_JOB_W-1:0] job_cfg,
@@ -29,11 +30,11 @@ module anm_decide_chk (
   assign fuse_k = int'(job_cfg[`ANM_JOB_FUSE_K]);
   assign pooled = job_cfg[`ANM_JOB_POOLED];
 
-  // Cycles since reset, so the latency check never looks into reset
+  // Cycles since reset or job_clear, which drop the bundles in flight
   logic [4:0] age_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || job_clear) begin
       age_reg <= '0;
     end else if (age_reg != 5'(LATENCY)) begin
       age_reg <= age_reg + 5'd1;
@@ -86,6 +87,7 @@ endmodule
 bind anm_decide anm_decide_chk u_decide_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .job_clear   (job_clear),
     .job_cfg     (job_cfg),
     .sh_wr_en    (sh_wr_en),
     .sh_wr_pooled(sh_wr_pooled),

@@ -36,11 +36,11 @@ module anm_winsum_chk (
   assign td = int'(job_cfg[`ANM_JOB_TD]);
   assign col = int'(sc_lead_col) - span + 1;
 
-  // Cycles since reset, so the latency check never looks into reset
+  // Cycles since reset or job_clear, which drop the bundles in flight
   logic [4:0] age_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || job_clear) begin
       age_reg <= '0;
     end else if (age_reg != 5'(LATENCY)) begin
       age_reg <= age_reg + 5'd1;
