@@ -77,10 +77,76 @@ module tb_anm_cfar
   logic                       m_axi_rlast;
   logic                       irq;
 
-  anm_cfar #(
+  // Reset checks
+  //
+  // While rst_n is low, the handshake outputs must be low in every cycle, and
+  // irq from the first rising edge in reset on. Once rst_n is high, no control
+  // output may be unknown. We sample on the falling edge, where the block's
+  // outputs and the testbench's requests have both settled.
+
+  wire [5:0] reset_low_outputs = {
+    s_apb_pready, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_bready, m_axi_rready
+  };
+  wire [7:0] control_outputs = {
+    s_apb_pready,
+    s_apb_pslverr,
+    irq,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_arvalid,
+    m_axi_bready,
+    m_axi_rready
+  };
+  bit reset_edge_seen = 1'b0;
+  longint unsigned reset_samples = 0;
+  longint unsigned irq_reset_samples = 0;
+  longint unsigned run_samples = 0;
+
+  always @(posedge clk) reset_edge_seen <= !rst_n;
+
+  task automatic sample_control_outputs();
+    if (rst_n === 1'b0) begin
+      reset_samples++;
+      if (reset_low_outputs !== 6'b0) begin
+        fail($sformatf(
+             "in reset: PREADY AWVALID WVALID ARVALID BREADY RREADY = %b, want all low",
+             reset_low_outputs));
+      end
+      if (reset_edge_seen) begin
+        irq_reset_samples++;
+        if (irq !== 1'b0) fail($sformatf("in reset after a rising edge: irq = %b", irq));
+      end
+    end else if (rst_n === 1'b1) begin
+      run_samples++;
+      if ($isunknown(control_outputs)) begin
+        fail($sformatf(
+             "out of reset: PREADY PSLVERR irq AWVALID WVALID ARVALID BREADY RREADY = %b",
+             control_outputs));
+      end
+    end
+  endtask
+
+  // The first sample falls ahead of the first rising edge, while every
+  // register is still unknown. The change of clk at time 0 is a falling edge
+  // only where clk starts unknown, so it is skipped.
+  initial #1 sample_control_outputs();
+  always @(negedge clk) if ($time > 0) sample_control_outputs();
+
+  function automatic void tally_reset_checks();
+    $display("reset checks: %0d cycles in reset (irq in %0d), %0d cycles out of reset",
+             reset_samples, irq_reset_samples, run_samples);
+    if (irq_reset_samples == 0 || run_samples == 0) fail("reset checks never sampled");
+  endfunction
+
+  // A netlist has no parameters
+  anm_cfar
+`ifndef TB_NETLIST
+  #(
       .MAX_RANGE  (MAX_RANGE),
       .MAX_DOPPLER(MAX_DOPPLER)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_apb_psel   (s_apb_psel),
@@ -204,6 +270,7 @@ module tb_anm_cfar
     int unsigned port_failures;
     finished = 1'b1;
     u_mem.tally();
+    tally_reset_checks();
 
     // Count the failures of the bound port checkers, which print their own messages
     port_failures = 0;
