@@ -10,6 +10,7 @@ RESULTS := $(BUILD_DIR)/results
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/gate.mk
 
 RTL_F := rtl/anm_cfar.f
 MODELS_F := dv/models/models.f
