@@ -264,6 +264,104 @@ class Script:
         self.add("POLL %04X %08X %08X %d" % (addr, value, mask, timeout))
 
 
+# Bursts as the specification cuts runs, for placing errors by burst index
+
+PAGE_BYTES = 4096
+
+
+def page_pieces(addr, beats):
+    pieces = []
+    while beats > 0:
+        room = (PAGE_BYTES - addr % PAGE_BYTES) // am.BEAT_BYTES
+        take = min(room, beats)
+        pieces.append((addr, take))
+        addr += take * am.BEAT_BYTES
+        beats -= take
+    return pieces
+
+
+def read_bursts(addr, beats):
+    bursts = []
+    for start, length in page_pieces(addr, beats):
+        if length <= am.CELL_BEATS:
+            bursts.append((start, length))
+            continue
+        while length > 0:
+            take = min(16, length)
+            bursts.append((start, take))
+            start += take * am.BEAT_BYTES
+            length -= take
+    return bursts
+
+
+def write_bursts(addr, beats):
+    bursts = []
+    for start, length in page_pieces(addr, beats):
+        while length > 0:
+            take = min(16, length)
+            bursts.append((start, take))
+            start += take * am.BEAT_BYTES
+            length -= take
+    return bursts
+
+
+def fill_rows_in_order(job):
+    reach = job.doppler_reach
+    return [(job.doppler - reach + i) % job.doppler for i in range(job.doppler)]
+
+
+def readback_rows_in_order(job):
+    reach = job.doppler_reach
+    return [(job.doppler - reach + i) % job.doppler
+            for i in range(job.doppler, job.doppler + 2 * reach)]
+
+
+def cube_runs(job, look, d):
+    if job.rstride[look] == am.CELL_BYTES:
+        return [(am.cell_address(job, look, d, 0), am.CELL_BEATS * job.range)]
+    return [(am.cell_address(job, look, d, r), am.CELL_BEATS) for r in range(job.range)]
+
+
+# Streams: (channel for ERRAT, [low, high] of the addresses, bursts in issue
+# order within that range, ERR_INFO source)
+def stream_bursts(job, result, stream, look):
+    row_beats = (job.range + 7) // 8
+    if stream == "cube":
+        bursts = []
+        for d in fill_rows_in_order(job):
+            for addr, beats in cube_runs(job, look, d):
+                bursts += read_bursts(addr, beats)
+        return "R0", bursts, 0
+    if stream == "readback":
+        bursts = []
+        for d in readback_rows_in_order(job):
+            bursts += read_bursts(job.map_base[look] + am.MAP_PITCH * d, row_beats)
+        return "R0", bursts, 0
+    if stream == "map_write":
+        bursts = []
+        for d in fill_rows_in_order(job):
+            bursts += write_bursts(job.map_base[look] + am.MAP_PITCH * d, row_beats)
+        return "B", bursts, 2
+    if stream == "snap_read":
+        bursts = []
+        for det in result.detections:
+            for l in range(job.looks):
+                bursts += read_bursts(am.cell_address(job, l, det["d"], det["r"]), am.CELL_BEATS)
+        return "R1", bursts, 1
+    if stream == "snap_write":
+        bursts = []
+        for det in result.detections:
+            for l in range(job.looks):
+                slot = job.snap_base + am.CELL_BYTES * (det["index"] * job.looks + l)
+                bursts += write_bursts(slot, am.CELL_BEATS)
+        return "B", bursts, 3
+    if stream == "rec_write":
+        bursts = [(job.rec_base + am.RECORD_BYTES * det["index"], 1)
+                  for det in result.detections]
+        return "B", bursts, 3
+    raise SystemExit("unknown stream %r" % stream)
+
+
 def job_cycles(job, cfg, detections):
     """Generous bound on the cycles a job takes, for POLL time-outs."""
     latency = cfg.get("rd_lat", 200)
@@ -307,6 +405,7 @@ class Case:
         self.expect = {}
         self.records = {}
         self.prefill = {}
+        self.captured = {}
         self.script = Script()
 
     def prepare(self):
@@ -420,6 +519,12 @@ class Case:
             s.read(am.REG_RESULT_SAT, result.sat_count)
         else:
             s.read(am.REG_RESULT_STATUS, am.RESULT_VALID | status, 0x800000FF)
+            if status != am.RES_CONFIG and result is not None:
+                # Counts reached so far, at most those of a DONE run
+                s.add("RLE %04X %08X %08X" % (am.REG_RESULT_RECORDS, 0xFFFFFFFF,
+                                              result.record_count))
+                s.add("RLE %04X %08X %08X" % (am.REG_RESULT_SAT, 0xFFFFFFFF,
+                                              result.sat_count))
         if status == am.RES_CONFIG:
             s.read(am.REG_RESULT_RECORDS, 0)
             s.read(am.REG_CFG_ERR, result.cfg_err)
@@ -549,6 +654,192 @@ class Case:
         low, high = min(cells), max(cells) + am.CELL_BYTES - 1
         self.script.add("ERR %s %010X %010X %d %d" % (
             step.get("channel", "R"), low, high, step.get("resp", 2), step.get("count", 0)))
+
+    def stream(self, step):
+        job = self.jobs[step["job"]]
+        channel, bursts, source = stream_bursts(job, self.results[step["job"]],
+                                                step["stream"], step.get("look", 0))
+        if not bursts:
+            raise SystemExit("%s: stream %s of job %d has no bursts"
+                             % (self.name, step["stream"], step["job"]))
+        low = min(addr for addr, _ in bursts)
+        high = max(addr + beats * am.BEAT_BYTES - 1 for addr, beats in bursts)
+        return channel, bursts, source, low, high
+
+    def burst_index(self, step, bursts):
+        which = step.get("burst", 0)
+        if which == "first":
+            return 0
+        if which == "middle":
+            return len(bursts) // 2
+        if which == "last":
+            return len(bursts) - 1
+        if which < 0:
+            return len(bursts) + which
+        return which
+
+    def step_err_at(self, step):
+        """Error responses on bursts of one stream, counted in issue order
+        from the given burst on. The first failing burst is what ERR_ADDR
+        should capture, unless a step says another error comes first."""
+        channel, bursts, source, low, high = self.stream(step)
+        if "fill" in step:
+            # Burst counted within the cube runs of one fill index
+            job = self.jobs[step["job"]]
+            look = step.get("look", 0)
+            rows = fill_rows_in_order(job)
+            before = sum(len(read_bursts(addr, beats)) for d in rows[:step["fill"]]
+                         for addr, beats in cube_runs(job, look, d))
+            row = [burst for addr, beats in cube_runs(job, look, rows[step["fill"]])
+                   for burst in read_bursts(addr, beats)]
+            index = before + self.burst_index(step, row)
+        else:
+            index = self.burst_index(step, bursts)
+        resp = step.get("resp", 2)
+        count = step.get("count", 1)
+        self.script.add("ERRAT %s %010X %010X %d %d %d" % (channel, low, high, resp, index, count))
+        if step.get("captured", True):
+            self.captured[step["job"]] = (bursts[index][0], resp, source)
+
+    def step_err_check(self, step):
+        """ERR_INFO and ERR_ADDR after the job: the first error, or none."""
+        index = step["job"]
+        if index in self.captured and step.get("captured", True):
+            addr, resp, source = self.captured[index]
+            self.script.read(am.REG_ERR_INFO, 1 | resp << 1 | source << 4)
+            self.script.read(am.REG_ERR_ADDR_LO, addr & 0xFFFFFFFF)
+            self.script.read(am.REG_ERR_ADDR_HI, addr >> 32)
+        else:
+            self.script.read(am.REG_ERR_INFO, 0)
+            self.script.read(am.REG_ERR_ADDR_LO, 0)
+            self.script.read(am.REG_ERR_ADDR_HI, 0)
+
+    def step_ended(self, step):
+        """A job that did not finish: its result, then the error capture,
+        queue state, interrupt and AXI port checked, the result popped, the
+        causes cleared and the halt resumed."""
+        s = self.script
+        index = step["job"]
+        status = step["status"]
+        halted = step.get("halted", status in ("CONFIG", "BUS", "TIMEOUT"))
+        irq = step.get("irq", am.IRQ_JOB_END
+                       | (am.IRQ_ERROR if status in ("CONFIG", "BUS") else 0)
+                       | (am.IRQ_TIMEOUT if status == "TIMEOUT" else 0))
+        self.step_result({"job": index, "status": status, "pop": False,
+                          "timeout": step.get("timeout", 2000000)})
+        s.add("QUIET %d" % step.get("quiet", 300))
+        if status != "CONFIG" and step.get("check_err", True):
+            self.step_err_check({"job": index})
+        s.read(am.REG_STATUS, (halted << 1) | step.get("jobq", 0) << 4 | 1 << 8,
+               number(step.get("status_mask", 0x77B)))
+        s.read(am.REG_IRQ_STATUS, irq, 7)
+        s.add("WAITIRQ 1 1")
+        s.read(am.REG_OUTSTANDING, 0)
+        s.write(am.REG_CTRL, am.CTRL_POP)
+        s.read(am.REG_STATUS, 0, 0x700)
+        s.read(am.REG_RESULT_STATUS, 0)
+        s.write(am.REG_IRQ_STATUS, 7)
+        s.add("WAITIRQ 0 4")
+        s.add("NOAR 0")
+        s.add("NOERR")
+        if halted and step.get("resume", True):
+            s.write(am.REG_CTRL, am.CTRL_RESUME)
+            s.read(am.REG_STATUS, 0, 2)
+
+    def step_ctrl(self, step):
+        """One CTRL write with several bits, after staging a job if given."""
+        bits = {"PUSH": am.CTRL_PUSH, "ABORT": am.CTRL_ABORT, "RESUME": am.CTRL_RESUME,
+                "POP": am.CTRL_POP}
+        value = 0
+        for name in step["bits"]:
+            value |= bits[name]
+        self.script.add("MARK CTRL %s" % "+".join(step["bits"]))
+        if "job" in step:
+            self.stage(self.jobs[step["job"]])
+        if step.get("error"):
+            self.script.write_error(am.REG_CTRL, value)
+        else:
+            self.script.write(am.REG_CTRL, value)
+
+    def step_noerr(self, step):
+        self.script.add("NOERR")
+
+    def step_errbursts(self, step):
+        self.script.add("ERRBURSTS %d" % step["count"])
+
+    def step_slow(self, step):
+        """Extra read latency on a stream, to hold the job in that phase."""
+        _, _, _, low, high = self.stream(step)
+        self.script.add("SLOWR %010X %010X %d" % (low, high, step["extra"]))
+
+    def step_wait_addr(self, step):
+        channel, _, _, low, high = self.stream(step)
+        kind = "AW" if channel == "B" else "AR"
+        self.script.add("WAITADDR %s %010X %010X %d" % (kind, low, high,
+                                                         step.get("timeout", 400000)))
+
+    def step_pending_read(self, step):
+        _, _, _, low, high = self.stream(step)
+        self.script.add("PENDR %010X %010X %d" % (low, high, step.get("want", 1)))
+
+    def step_axi_snap(self, step):
+        self.script.add("AXISNAP")
+
+    def step_axi_new(self, step):
+        self.script.add("AXINEW %d %d" % (step.get("reads", 0), step.get("writes", 0)))
+
+    def step_quiet(self, step):
+        """Nothing open on AXI and no new request for a while."""
+        self.script.add("QUIET %d" % step.get("cycles", 500))
+
+    def step_no_reads(self, step):
+        self.script.add("NOAR %d" % step.get("on", 1))
+
+    def step_waits(self, step):
+        self.script.add("WAITS %d %d" % (step["min"], step["max"]))
+
+    def step_write_error(self, step):
+        self.script.write_error(number(step["addr"]), number(step["value"]))
+
+    def step_race(self, step):
+        line = "RACE %s %d" % (step["kind"], step.get("tries", 20000))
+        if step["kind"] == "READ":
+            line += " %04X %08X %08X" % (number(step["addr"]), number(step["value"]),
+                                         number(step.get("mask", 0xFFFFFFFF)))
+        self.script.add(line)
+
+    def step_table_write(self, step):
+        self.script.write(am.REG_TABLE_ADDR, step["entry"])
+        self.script.write(am.REG_TABLE_DATA, step["value"])
+
+    def step_reset_hold(self, step):
+        self.script.add("MARK reset with an access in progress")
+        self.script.add("RESETHOLD %d %04X %d" % (step.get("cycles", 10), number(step["addr"]),
+                                                  step.get("hold", 0)))
+
+    def step_reset_access(self, step):
+        self.script.add("MARK reset and access at once")
+        if step.get("write"):
+            self.script.add("RESETAPB %d W %04X %08X" % (step.get("cycles", 10),
+                                                         number(step["addr"]),
+                                                         number(step["value"])))
+        else:
+            self.script.add("RESETAPB %d R %04X %08X %08X" % (
+                step.get("cycles", 10), number(step["addr"]), number(step["value"]),
+                number(step.get("mask", 0xFFFFFFFF))))
+
+    def step_reset_values(self, step):
+        """Every register at its reset value (the table is not reset)."""
+        s = self.script
+        s.read(am.REG_ID, am.ID_VALUE)
+        for reg in (am.REG_STATUS, am.REG_IRQ_EN, am.REG_IRQ_STATUS, am.REG_WATCHDOG,
+                    am.REG_ERR_INFO, am.REG_ERR_ADDR_LO, am.REG_ERR_ADDR_HI,
+                    am.REG_OUTSTANDING, am.REG_RESULT_TAG, am.REG_RESULT_STATUS,
+                    am.REG_RESULT_RECORDS, am.REG_RESULT_SAT, am.REG_TABLE_ADDR,
+                    am.REG_CFG_ERR):
+            s.read(reg, 0)
+        for addr, _ in am.Job().register_writes():
+            s.read(addr, 0)
 
     def step_err_info(self, step):
         """Check the captured error of the ERR step's row."""

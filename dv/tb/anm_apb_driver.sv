@@ -19,6 +19,9 @@ module anm_apb_driver (
   // TABLE_DATA may wait out the start-up copy of 640 entries
   localparam int WAIT_LIMIT = 2000;
 
+  // Wait states of the last completed transfer
+  int last_waits = 0;
+
   initial begin
     psel = 1'b0;
     penable = 1'b0;
@@ -61,9 +64,30 @@ module anm_apb_driver (
       @(posedge clk);
     end
     timed_out = (pready !== 1'b1);
+    last_waits = waited;
     rdata = prdata;
     error = pslverr;
     #(SKEW);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // An access that is left hanging in its access phase, for a reset to abandon
+  task automatic begin_access(input bit write, input logic [`ANM_APB_ADDR_W-1:0] addr,
+                              input logic [`ANM_APB_DATA_W-1:0] wdata);
+    #(SKEW);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    pstrb = write ? 4'hF : 4'h0;
+    @(posedge clk);
+    #(SKEW);
+    penable = 1'b1;
+  endtask
+
+  task automatic end_access();
     psel = 1'b0;
     penable = 1'b0;
   endtask

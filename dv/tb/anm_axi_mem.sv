@@ -96,7 +96,15 @@ module anm_axi_mem
     logic [1:0] resp;
     longint left;
     bit unlimited;
+    int read_id;
+    longint skip;
   } error_rule_t;
+
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned extra;
+  } slow_rule_t;
 
   anm_mem_image image = new();
 
@@ -116,6 +124,15 @@ module anm_axi_mem
   write_beat_t early_beats[$];
   write_response_t responses[$];
   error_rule_t rules[$];
+  slow_rule_t slow_rules[$];
+
+  // Address watch and unwinding checks (WAITADDR, NOAR)
+  bit watch_on_write = 1'b0;
+  longint unsigned watch_low = 0;
+  longint unsigned watch_high = 0;
+  int unsigned watch_hits = 0;
+  bit no_new_reads = 1'b0;
+  int unsigned new_reads_unwinding = 0;
   longint hold_left = 0;
   int unsigned next_serial = 0;
   int unsigned read_serial = 0;
@@ -232,7 +249,57 @@ module anm_axi_mem
 
   function automatic void add_error(bit on_write, longint unsigned low, longint unsigned high,
                                     logic [1:0] resp, longint count);
-    rules.push_back('{on_write, low, high, resp, count, count == 0});
+    rules.push_back('{on_write, low, high, resp, count, count == 0, -1, 0});
+  endfunction
+
+  // Error on the bursts of one stream after skipping the first skip of them.
+  // A read_id of -1 takes reads of either ID.
+  function automatic void add_error_at(bit on_write, int read_id, longint unsigned low,
+                                       longint unsigned high, logic [1:0] resp, longint skip,
+                                       longint count);
+    rules.push_back('{on_write, low, high, resp, count, count == 0, read_id, skip});
+  endfunction
+
+  function automatic void add_slow(longint unsigned low, longint unsigned high,
+                                   longint unsigned extra);
+    slow_rules.push_back('{low, high, extra});
+  endfunction
+
+  function automatic void clear_rules();
+    rules.delete();
+    slow_rules.delete();
+  endfunction
+
+  function automatic void watch(bit on_write, longint unsigned low, longint unsigned high);
+    watch_on_write = on_write;
+    watch_low = low;
+    watch_high = high;
+    watch_hits = 0;
+  endfunction
+
+  function automatic void forbid_reads(bit on);
+    no_new_reads = on;
+  endfunction
+
+  // Transactions the model still holds: reads not fully returned, writes
+  // without all their beats or without their response
+  function automatic int unsigned pending();
+    return reads.size() + writes.size() + early_beats.size() + responses.size();
+  endfunction
+
+  function automatic bit pending_read_in(longint unsigned low, longint unsigned high);
+    foreach (reads[i]) begin
+      if (longint'(reads[i].addr) >= low && longint'(reads[i].addr) <= high) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic longint unsigned slow_extra(axi_addr_t addr);
+    foreach (slow_rules[i]) begin
+      if (longint'(addr) >= slow_rules[i].low && longint'(addr) <= slow_rules[i].high)
+        return slow_rules[i].extra;
+    end
+    return 0;
   endfunction
 
   function automatic void hold_responses(longint count);
@@ -244,17 +311,25 @@ module anm_axi_mem
     foreach (responses[i]) responses[i].held = 1'b0;
   endfunction
 
-  function automatic logic [1:0] response_for(bit on_write, axi_addr_t addr);
+  function automatic logic [1:0] response_for(bit on_write, axi_id_t id, axi_addr_t addr);
     longint unsigned byte_addr = longint'(addr);
+    logic [1:0] resp = `ANM_RESP_OKAY;
+    bit taken = 1'b0;
     foreach (rules[i]) begin
       if (rules[i].on_write == on_write && byte_addr >= rules[i].low &&
-          byte_addr <= rules[i].high && (rules[i].unlimited || rules[i].left > 0)) begin
-        if (!rules[i].unlimited) rules[i].left--;
-        error_bursts++;
-        return rules[i].resp;
+          byte_addr <= rules[i].high && (on_write || rules[i].read_id < 0 ||
+          rules[i].read_id == int'(id)) && (rules[i].unlimited || rules[i].left > 0)) begin
+        if (rules[i].skip > 0) begin
+          rules[i].skip--;
+        end else if (!taken) begin
+          if (!rules[i].unlimited) rules[i].left--;
+          error_bursts++;
+          resp  = rules[i].resp;
+          taken = 1'b1;
+        end
       end
     end
-    return `ANM_RESP_OKAY;
+    return resp;
   endfunction
 
   function automatic bit stalled(int percent);
@@ -330,6 +405,7 @@ module anm_axi_mem
                 ));
       end
       clear_transactions();
+      no_new_reads = 1'b0;
       arready_reg <= 1'b0;
       awready_reg <= 1'b0;
       wready_reg  <= 1'b0;
@@ -388,6 +464,23 @@ module anm_axi_mem
     aw_held <= aw_payload;
     w_held <= w_payload;
 
+    // Address watch
+    if (ar_fire && !watch_on_write && longint'(m_axi_araddr) >= watch_low &&
+        longint'(m_axi_araddr) <= watch_high) begin
+      watch_hits++;
+    end
+    if (aw_fire && watch_on_write && longint'(m_axi_awaddr) >= watch_low &&
+        longint'(m_axi_awaddr) <= watch_high) begin
+      watch_hits++;
+    end
+
+    // No read burst may start once the block is known to unwind
+    if (no_new_reads && m_axi_arvalid && !ar_waiting) begin
+      new_reads_unwinding++;
+      fail($sformatf("AXI read burst at %010h started while unwinding (cycle %0d)", m_axi_araddr,
+                     cycle));
+    end
+
     // Read address
     if (ar_fire) begin
       check_address("AR", m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst);
@@ -396,7 +489,8 @@ module anm_axi_mem
                 "AR to %010h with %0d outstanding", m_axi_araddr, reads.size()));
       end
       reads.push_back('{next_serial, m_axi_arid, m_axi_araddr, int'(m_axi_arlen) + 1, 0,
-                      cycle + longint'(read_latency) - 1, response_for(1'b0, m_axi_araddr)});
+                      cycle + longint'(read_latency) - 1 + slow_extra(m_axi_araddr),
+                      response_for(1'b0, m_axi_arid, m_axi_araddr)});
       next_serial++;
       read_bursts++;
     end
@@ -430,7 +524,7 @@ module anm_axi_mem
     if (aw_fire) begin
       check_address("AW", m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst);
       writes.push_back('{m_axi_awid, m_axi_awaddr, int'(m_axi_awlen) + 1, 0,
-                       response_for(1'b1, m_axi_awaddr)});
+                       response_for(1'b1, m_axi_awid, m_axi_awaddr)});
       write_bursts++;
     end
     if (w_fire) begin

@@ -505,6 +505,419 @@ module tb_anm_cfar
     for (longint i = 0; i < count; i++) @(posedge clk);
   endtask
 
+  // Reset, with the outputs that must stay low checked in every reset cycle
+
+  localparam realtime SETTLE = 0.5ns;
+
+  function automatic void check_quiet_in_reset(string when, bit irq_too);
+    check(s_apb_pready === 1'b0 && m_axi_awvalid === 1'b0 && m_axi_wvalid === 1'b0 &&
+              m_axi_arvalid === 1'b0 && m_axi_bready === 1'b0 && m_axi_rready === 1'b0 &&
+              (!irq_too || irq === 1'b0),
+          $sformatf(
+          "apb.txt line %0d: %s: pready %b awvalid %b wvalid %b arvalid %b bready %b rready %b irq %b",
+          line_number,
+          when,
+          s_apb_pready,
+          m_axi_awvalid,
+          m_axi_wvalid,
+          m_axi_arvalid,
+          m_axi_bready,
+          m_axi_rready,
+          irq
+          ));
+  endfunction
+
+  // Called just after a rising edge. Leaves rst_n rising at the last reset edge,
+  // so an access started at once has its setup phase in the first cycle out
+  // of reset. An access left hanging is dropped in the last reset cycle.
+  task automatic reset_block(longint count, bit drop_access);
+    rst_n <= 1'b0;
+    #(SETTLE);
+    check_quiet_in_reset("in the cycle reset is asserted", 1'b0);
+    for (longint i = 0; i < count; i++) begin
+      @(posedge clk);
+      #(SETTLE);
+      check_quiet_in_reset($sformatf("in reset cycle %0d", i + 1), 1'b1);
+      if (drop_access && i == count - 2) u_apb.end_access();
+    end
+    @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic reset_line();
+    longint value;
+    parse_error = words.size() != 2;
+    value = arg_decimal(1);
+    if (parse_error || value < 1) begin
+      not_understood();
+      return;
+    end
+    // A reset of n cycles holds rst_n low over n rising edges
+    reset_block(value - 1, 1'b0);
+  endtask
+
+  // RESETHOLD cycles addr wait: a read left in its access phase for wait
+  // cycles, then abandoned by a reset
+  task automatic reset_hold();
+    longint value;
+    longint unsigned addr;
+    longint hold;
+    parse_error = words.size() != 4;
+    value = arg_decimal(1);
+    addr = arg_hex(2, `ANM_APB_ADDR_W);
+    hold = arg_decimal(3);
+    if (parse_error || value < 3) begin
+      not_understood();
+      return;
+    end
+    u_apb.begin_access(1'b0, `ANM_APB_ADDR_W'(addr), '0);
+    for (longint i = 0; i < hold; i++) begin
+      @(posedge clk);
+      #(SETTLE);
+      check(s_apb_pready === 1'b0, $sformatf(
+            "apb.txt line %0d: read of %04h answered in cycle %0d, before the reset", line_number,
+            addr, i));
+    end
+    reset_block(value - 1, 1'b1);
+  endtask
+
+  // RESETAPB cycles R addr want mask, or RESETAPB cycles W addr data: the
+  // access has its setup phase in the first cycle with rst_n high
+  task automatic reset_then_access();
+    longint value;
+    longint unsigned addr;
+    longint unsigned data;
+    longint unsigned mask;
+    logic [`ANM_APB_DATA_W-1:0] rdata;
+    logic error;
+    bit timed_out;
+    bit is_write;
+    longint unsigned released;
+
+    is_write = words.size() > 2 && words[2] == "W";
+    parse_error = words.size() != (is_write ? 5 : 6) || !(words[2] inside {"R", "W"});
+    value = arg_decimal(1);
+    addr = arg_hex(3, `ANM_APB_ADDR_W);
+    data = arg_hex(4, `ANM_APB_DATA_W);
+    mask = is_write ? 0 : arg_hex(5, `ANM_APB_DATA_W);
+    if (parse_error || value < 1) begin
+      not_understood();
+      return;
+    end
+    reset_block(value - 1, 1'b0);
+    released = cycle;
+    if (is_write) begin
+      u_apb.write(`ANM_APB_ADDR_W'(addr), `ANM_APB_DATA_W'(data), 4'hF, error, timed_out);
+    end else begin
+      u_apb.read(`ANM_APB_ADDR_W'(addr), rdata, error, timed_out);
+    end
+    check(!timed_out && error === 1'b0 && u_apb.last_waits == 0 &&
+              (is_write || (64'(rdata) & mask) === (data & mask)),
+          $sformatf(
+          "apb.txt line %0d: first access after reset to %04h: data %08h PSLVERR %b, %0d wait states, done %0d cycles after release",
+          line_number,
+          addr,
+          rdata,
+          error,
+          u_apb.last_waits,
+          cycle - released
+          ));
+  endtask
+
+  // RLE addr mask max: a field that may be anything up to a bound
+  task automatic read_at_most();
+    longint unsigned addr;
+    longint unsigned mask;
+    longint unsigned limit;
+    logic [`ANM_APB_DATA_W-1:0] data;
+    logic error;
+    bit timed_out;
+    parse_error = words.size() != 4;
+    addr = arg_hex(1, `ANM_APB_ADDR_W);
+    mask = arg_hex(2, `ANM_APB_DATA_W);
+    limit = arg_hex(3, `ANM_APB_DATA_W);
+    if (parse_error) begin
+      not_understood();
+      return;
+    end
+    u_apb.read(`ANM_APB_ADDR_W'(addr), data, error, timed_out);
+    check(!timed_out && error === 1'b0 && !$isunknown(data) && (64'(data) & mask) <= limit,
+          $sformatf(
+          "apb.txt line %0d: read %04h = %08h PSLVERR %b, want at most %0h under mask %08h",
+          line_number,
+          addr,
+          data,
+          error,
+          limit,
+          mask
+          ));
+  endtask
+
+  // AXI traffic checks
+
+  longint unsigned snap_reads;
+  longint unsigned snap_writes;
+
+  task automatic axi_quiet();
+    longint value;
+    parse_error = words.size() != 2;
+    value = arg_decimal(1);
+    if (parse_error) begin
+      not_understood();
+      return;
+    end
+    check(u_mem.pending() == 0, $sformatf(
+          "apb.txt line %0d: %0d AXI transactions still open", line_number, u_mem.pending()));
+    for (longint i = 0; i < value; i++) begin
+      @(posedge clk);
+      #(SETTLE);
+      if (m_axi_arvalid !== 1'b0 || m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0) begin
+        fail($sformatf("apb.txt line %0d: AXI request %0d cycles after the result", line_number,
+                       i + 1));
+        break;
+      end
+    end
+  endtask
+
+  task automatic axi_new();
+    longint max_reads;
+    longint max_writes;
+    parse_error = words.size() != 3;
+    max_reads = arg_decimal(1);
+    max_writes = arg_decimal(2);
+    if (parse_error) begin
+      not_understood();
+      return;
+    end
+    check(u_mem.read_bursts - snap_reads <= max_reads &&
+              u_mem.write_bursts - snap_writes <= max_writes,
+          $sformatf(
+          "apb.txt line %0d: %0d read and %0d write bursts since AXISNAP, want at most %0d and %0d",
+          line_number,
+          u_mem.read_bursts - snap_reads,
+          u_mem.write_bursts - snap_writes,
+          max_reads,
+          max_writes
+          ));
+  endtask
+
+  // WAITADDR AR|AW low high timeout: wait for a burst accepted in the range
+  task automatic wait_address();
+    longint unsigned low;
+    longint unsigned high;
+    longint timeout;
+    longint waited;
+    parse_error = words.size() != 5;
+    low = arg_hex(2, `ANM_ADDR_W);
+    high = arg_hex(3, `ANM_ADDR_W);
+    timeout = arg_decimal(4);
+    if (parse_error || !(words[1] inside {"AR", "AW"})) begin
+      not_understood();
+      return;
+    end
+    u_mem.watch(words[1] == "AW", low, high);
+    waited = 0;
+    while (u_mem.watch_hits == 0 && waited < timeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(u_mem.watch_hits != 0, $sformatf(
+          "apb.txt line %0d: no %s burst in %010h to %010h within %0d cycles", line_number,
+          words[1], low, high, timeout));
+    @(posedge clk);
+  endtask
+
+  task automatic pending_read();
+    longint unsigned low;
+    longint unsigned high;
+    longint want;
+    parse_error = words.size() != 4;
+    low = arg_hex(1, `ANM_ADDR_W);
+    high = arg_hex(2, `ANM_ADDR_W);
+    want = arg_decimal(3);
+    if (parse_error) begin
+      not_understood();
+      return;
+    end
+    check(u_mem.pending_read_in(low, high) == 1'(want), $sformatf(
+          "apb.txt line %0d: read pending in %010h to %010h is %b, want %0d", line_number, low,
+          high, u_mem.pending_read_in(low, high), want));
+  endtask
+
+  // ERRAT R|R0|R1|B low high resp skip count
+  task automatic inject_error_at();
+    longint unsigned low;
+    longint unsigned high;
+    longint resp;
+    longint skip;
+    longint count;
+    int read_id;
+    parse_error = words.size() != 7;
+    low = arg_hex(2, `ANM_ADDR_W);
+    high = arg_hex(3, `ANM_ADDR_W);
+    resp = arg_decimal(4);
+    skip = arg_decimal(5);
+    count = arg_decimal(6);
+    if (parse_error || !(words[1] inside {"R", "R0", "R1", "B"}) || !(resp inside {1, 2, 3})) begin
+      not_understood();
+      return;
+    end
+    read_id = (words[1] == "R0") ? 0 : (words[1] == "R1") ? 1 : -1;
+    u_mem.add_error_at(words[1] == "B", read_id, low, high, 2'(resp), skip, count);
+  endtask
+
+  task automatic slow_reads();
+    longint unsigned low;
+    longint unsigned high;
+    longint extra;
+    parse_error = words.size() != 4;
+    low = arg_hex(1, `ANM_ADDR_W);
+    high = arg_hex(2, `ANM_ADDR_W);
+    extra = arg_decimal(3);
+    if (parse_error) begin
+      not_understood();
+      return;
+    end
+    u_mem.add_slow(low, high, extra);
+  endtask
+
+  // Races against a result arriving. The irq flop rises one cycle after
+  // IRQ_STATUS.JOB_END is set, which is the cycle the result entry is added,
+  // so the edge of arrival is known from the port. A request whose access
+  // phase ends at edge p judges the queues as they stood after edge p-1.
+
+  longint irq_rise = -1;
+  longint irq_fall = -1;
+  bit irq_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (irq_watch) begin
+      if (irq_rise < 0 && irq === 1'b1) irq_rise <= longint'(cycle);
+      if (irq_rise >= 0 && irq_fall < 0 && irq === 1'b0) irq_fall <= longint'(cycle);
+    end
+  end
+
+  function automatic bit arm_irq_watch();
+    irq_rise  = -1;
+    irq_fall  = -1;
+    irq_watch = 1'b1;
+    if (irq !== 1'b0) begin
+      fail($sformatf("apb.txt line %0d: irq is %b before the race", line_number, irq));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // RACE POP|PUSH|W1C|READ tries [addr want mask]: repeat the request back to
+  // back until it takes effect (POP or PUSH accepted, the read matches, or for
+  // W1C the irq has risen and one more write has followed)
+  task automatic race();
+    longint tries;
+    longint unsigned addr;
+    longint unsigned want;
+    longint unsigned mask;
+    longint unsigned edges[$];
+    bit effects[$];
+    logic [`ANM_APB_DATA_W-1:0] data;
+    logic error;
+    bit timed_out;
+    bit done;
+    bit seen;
+    bit hit;
+    longint arrival;
+    longint next_write;
+    string kind;
+
+    kind = (words.size() > 1) ? words[1] : "";
+    parse_error = words.size() != ((kind == "READ") ? 6 : 3);
+    tries = arg_decimal(2);
+    if (kind == "READ") begin
+      addr = arg_hex(3, `ANM_APB_ADDR_W);
+      want = arg_hex(4, `ANM_APB_DATA_W);
+      mask = arg_hex(5, `ANM_APB_DATA_W);
+    end
+    if (parse_error || !(kind inside {"POP", "PUSH", "W1C", "READ"})) begin
+      not_understood();
+      return;
+    end
+    if (kind != "PUSH" && !arm_irq_watch()) return;
+    done = 1'b0;
+    seen = 1'b0;
+    for (longint i = 0; i < tries && !done; i++) begin
+      case (kind)
+        "POP":
+        u_apb.write(`ANM_REG_CTRL, 32'h8, 4'hF, error, timed_out);
+        "PUSH":
+        u_apb.write(`ANM_REG_CTRL, 32'h1, 4'hF, error, timed_out);
+        "W1C":
+        u_apb.write(`ANM_REG_IRQ_STATUS, 32'h1, 4'hF, error, timed_out);
+        default: u_apb.read(`ANM_APB_ADDR_W'(addr), data, error, timed_out);
+      endcase
+      if (timed_out) begin
+        fail($sformatf("apb.txt line %0d: request never completed", line_number));
+        finish_test();
+      end
+      edges.push_back(cycle);
+      case (kind)
+        "POP", "PUSH": effects.push_back(error === 1'b0);
+        "W1C": begin
+          check(error === 1'b0, $sformatf(
+                "apb.txt line %0d: IRQ_STATUS write answered PSLVERR", line_number));
+          effects.push_back(1'b0);
+        end
+        default:
+        effects.push_back(error === 1'b0 && (64'(data) & mask) === (want & mask));
+      endcase
+      done = effects[$];
+      if (kind == "W1C") begin
+        done = seen;
+        seen = seen || irq === 1'b1;
+      end
+    end
+    check(done, $sformatf(
+          "apb.txt line %0d: RACE %s took no effect in %0d tries", line_number, kind, tries));
+    if (kind == "PUSH") begin
+      $display("RACE PUSH accepted after %0d refused (the start cycle is not visible at the ports)",
+               edges.size() - 1);
+      return;
+    end
+    wait_cycles(4);
+    irq_watch = 1'b0;
+    if (irq_rise < 0) begin
+      fail($sformatf("apb.txt line %0d: RACE %s: irq never rose", line_number, kind));
+      return;
+    end
+    arrival = irq_rise - 1;
+    hit = 1'b0;
+    next_write = -1;
+    foreach (edges[i]) begin
+      if (longint'(edges[i]) == arrival) hit = 1'b1;
+      if (next_write < 0 && longint'(edges[i]) > arrival) next_write = longint'(edges[i]);
+      if (kind != "W1C") begin
+        check(effects[i] == (longint'(edges[i]) > arrival), $sformatf(
+              "apb.txt line %0d: RACE %s request at edge %0d took effect %b, result arrived at edge %0d",
+              line_number,
+              kind,
+              edges[i],
+              effects[i],
+              arrival
+              ));
+      end
+    end
+    if (kind == "W1C") begin
+      // JOB_END is set from the arrival edge until the first write after it
+      check(next_write > 0 && irq_fall == next_write + 1, $sformatf(
+            "apb.txt line %0d: RACE W1C: set at edge %0d, next clear at edge %0d, irq fell at edge %0d",
+            line_number,
+            arrival,
+            next_write,
+            irq_fall
+            ));
+    end
+    $display("RACE %s result at edge %0d, requests at edges %0d to %0d, same cycle %s", kind,
+             arrival, edges[0], edges[$], hit ? "hit" : "missed");
+  endtask
+
   task automatic run_line();
     longint value;
     string  text;
@@ -534,6 +947,45 @@ module tb_anm_cfar
         else wait_cycles(value);
       end
       "ERR": inject_error();
+      "ERRAT": inject_error_at();
+      "SLOWR": slow_reads();
+      "NOERR": u_mem.clear_rules();
+      "WAITADDR": wait_address();
+      "PENDR": pending_read();
+      "AXISNAP": begin
+        snap_reads  = u_mem.read_bursts;
+        snap_writes = u_mem.write_bursts;
+      end
+      "AXINEW": axi_new();
+      "QUIET": axi_quiet();
+      "NOAR": begin
+        parse_error = words.size() != 2;
+        value = arg_decimal(1);
+        if (parse_error) not_understood();
+        else u_mem.forbid_reads(value != 0);
+      end
+      "WAITS": begin
+        parse_error = words.size() != 3;
+        value = arg_decimal(1);
+        if (parse_error) not_understood();
+        else
+          check(u_apb.last_waits >= value && u_apb.last_waits <= arg_decimal(2), $sformatf(
+                "apb.txt line %0d: last access took %0d wait states", line_number,
+                u_apb.last_waits));
+      end
+      "RACE": race();
+      "RLE": read_at_most();
+      "ERRBURSTS": begin
+        parse_error = words.size() != 2;
+        value = arg_decimal(1);
+        if (parse_error) not_understood();
+        else
+          check(u_mem.error_bursts >= value, $sformatf(
+                "apb.txt line %0d: %0d error responses given, want at least %0d", line_number,
+                u_mem.error_bursts, value));
+      end
+      "RESETHOLD": reset_hold();
+      "RESETAPB": reset_then_access();
       "HOLDB": begin
         parse_error = words.size() != 2;
         value = arg_decimal(1);
@@ -541,17 +993,7 @@ module tb_anm_cfar
         else u_mem.hold_responses(value);
       end
       "RELEASEB": u_mem.release_responses();
-      "RESET": begin
-        parse_error = words.size() != 2;
-        value = arg_decimal(1);
-        if (parse_error || value < 1) begin
-          not_understood();
-        end else begin
-          rst_n <= 1'b0;
-          wait_cycles(value);
-          rst_n <= 1'b1;
-        end
-      end
+      "RESET": reset_line();
       "TIMER": timer_start = cycle;
       "RATE": report_rate();
       "CHECK": expected.compare(u_mem.image, $sformatf("CHECK at apb.txt line %0d", line_number));
