@@ -808,9 +808,13 @@ class Case:
                                          number(step.get("mask", 0xFFFFFFFF)))
         self.script.add(line)
 
+    def step_irq_latency(self, step):
+        """A write to IRQ_EN or IRQ_STATUS, with irq following one cycle later."""
+        self.script.add("IRQLAT %04X %08X" % (number(step["addr"]), number(step["value"])))
+
     def step_table_write(self, step):
-        self.script.write(am.REG_TABLE_ADDR, step["entry"])
-        self.script.write(am.REG_TABLE_DATA, step["value"])
+        self.script.write(am.REG_TABLE_ADDR, number(step["entry"]))
+        self.script.write(am.REG_TABLE_DATA, number(step["value"]))
 
     def step_reset_hold(self, step):
         self.script.add("MARK reset with an access in progress")

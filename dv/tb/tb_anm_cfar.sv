@@ -797,6 +797,41 @@ module tb_anm_cfar
     end
   end
 
+  // IRQLAT addr data: a register write, then the edge at which the irq flop
+  // changes, which should be the next one
+  longint irq_change = -1;
+  logic irq_reference = 1'b0;
+  bit irq_change_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (irq_change_watch && irq_change < 0 && irq !== irq_reference) irq_change <= longint'(cycle);
+  end
+
+  task automatic irq_latency();
+    longint unsigned addr;
+    longint unsigned data;
+    logic error;
+    bit timed_out;
+    longint unsigned written;
+    parse_error = words.size() != 3;
+    addr = arg_hex(1, `ANM_APB_ADDR_W);
+    data = arg_hex(2, `ANM_APB_DATA_W);
+    if (parse_error) begin
+      not_understood();
+      return;
+    end
+    irq_reference = irq;
+    irq_change = -1;
+    irq_change_watch = 1'b1;
+    u_apb.write(`ANM_APB_ADDR_W'(addr), `ANM_APB_DATA_W'(data), 4'hF, error, timed_out);
+    written = cycle;
+    wait_cycles(6);
+    irq_change_watch = 1'b0;
+    check(!timed_out && error === 1'b0 && irq_change == longint'(written) + 1, $sformatf(
+          "apb.txt line %0d: write %04h = %08h at edge %0d, irq left %b at edge %0d", line_number,
+          addr, data, written, irq_reference, irq_change));
+  endtask
+
   function automatic bit arm_irq_watch();
     irq_rise  = -1;
     irq_fall  = -1;
@@ -871,7 +906,7 @@ module tb_anm_cfar
       done = effects[$];
       if (kind == "W1C") begin
         done = seen;
-        seen = seen || irq === 1'b1;
+        seen = seen || irq === 1'b1 || irq_rise >= 0;
       end
     end
     check(done, $sformatf(
@@ -974,6 +1009,7 @@ module tb_anm_cfar
                 u_apb.last_waits));
       end
       "RACE": race();
+      "IRQLAT": irq_latency();
       "RLE": read_at_most();
       "ERRBURSTS": begin
         parse_error = words.size() != 2;
