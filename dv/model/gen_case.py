@@ -769,18 +769,24 @@ class Case:
 
     def step_slow(self, step):
         """Extra read latency on a stream, to hold the job in that phase."""
-        _, _, _, low, high = self.stream(step)
-        self.script.add("SLOWR %010X %010X %d" % (low, high, step["extra"]))
+        channel, _, _, low, high = self.stream(step)
+        line = "SLOWR %010X %010X %d" % (low, high, step["extra"])
+        if channel in ("R0", "R1"):
+            line += " %s" % channel[1]
+        self.script.add(line)
 
     def step_wait_addr(self, step):
         channel, _, _, low, high = self.stream(step)
-        kind = "AW" if channel == "B" else "AR"
+        kind = "AW" if channel == "B" else "A" + channel
         self.script.add("WAITADDR %s %010X %010X %d" % (kind, low, high,
                                                          step.get("timeout", 400000)))
 
     def step_pending_read(self, step):
-        _, _, _, low, high = self.stream(step)
-        self.script.add("PENDR %010X %010X %d" % (low, high, step.get("want", 1)))
+        channel, _, _, low, high = self.stream(step)
+        line = "PENDR %010X %010X %d" % (low, high, step.get("want", 1))
+        if channel in ("R0", "R1"):
+            line += " %s" % channel[1]
+        self.script.add(line)
 
     def step_axi_snap(self, step):
         self.script.add("AXISNAP")

@@ -104,6 +104,7 @@ module anm_axi_mem
     longint unsigned low;
     longint unsigned high;
     longint unsigned extra;
+    int read_id;
   } slow_rule_t;
 
   anm_mem_image image = new();
@@ -128,6 +129,7 @@ module anm_axi_mem
 
   // Address watch and unwinding checks (WAITADDR, NOAR)
   bit watch_on_write = 1'b0;
+  int watch_id = -1;
   longint unsigned watch_low = 0;
   longint unsigned watch_high = 0;
   int unsigned watch_hits = 0;
@@ -261,8 +263,8 @@ module anm_axi_mem
   endfunction
 
   function automatic void add_slow(longint unsigned low, longint unsigned high,
-                                   longint unsigned extra);
-    slow_rules.push_back('{low, high, extra});
+                                   longint unsigned extra, int read_id);
+    slow_rules.push_back('{low, high, extra, read_id});
   endfunction
 
   function automatic void clear_rules();
@@ -270,8 +272,10 @@ module anm_axi_mem
     slow_rules.delete();
   endfunction
 
-  function automatic void watch(bit on_write, longint unsigned low, longint unsigned high);
+  function automatic void watch(bit on_write, longint unsigned low, longint unsigned high,
+                                int read_id);
     watch_on_write = on_write;
+    watch_id = read_id;
     watch_low = low;
     watch_high = high;
     watch_hits = 0;
@@ -287,16 +291,20 @@ module anm_axi_mem
     return reads.size() + writes.size() + early_beats.size() + responses.size();
   endfunction
 
-  function automatic bit pending_read_in(longint unsigned low, longint unsigned high);
+  function automatic bit pending_read_in(longint unsigned low, longint unsigned high,
+                                        int read_id);
     foreach (reads[i]) begin
-      if (longint'(reads[i].addr) >= low && longint'(reads[i].addr) <= high) return 1'b1;
+      if (longint'(reads[i].addr) >= low && longint'(reads[i].addr) <= high &&
+          (read_id < 0 || read_id == int'(reads[i].id)))
+        return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  function automatic longint unsigned slow_extra(axi_addr_t addr);
+  function automatic longint unsigned slow_extra(axi_id_t id, axi_addr_t addr);
     foreach (slow_rules[i]) begin
-      if (longint'(addr) >= slow_rules[i].low && longint'(addr) <= slow_rules[i].high)
+      if (longint'(addr) >= slow_rules[i].low && longint'(addr) <= slow_rules[i].high &&
+          (slow_rules[i].read_id < 0 || slow_rules[i].read_id == int'(id)))
         return slow_rules[i].extra;
     end
     return 0;
@@ -466,7 +474,8 @@ module anm_axi_mem
 
     // Address watch
     if (ar_fire && !watch_on_write && longint'(m_axi_araddr) >= watch_low &&
-        longint'(m_axi_araddr) <= watch_high) begin
+        longint'(m_axi_araddr) <= watch_high && (watch_id < 0 || watch_id == int'(m_axi_arid)))
+    begin
       watch_hits++;
     end
     if (aw_fire && watch_on_write && longint'(m_axi_awaddr) >= watch_low &&
@@ -489,7 +498,7 @@ module anm_axi_mem
                 "AR to %010h with %0d outstanding", m_axi_araddr, reads.size()));
       end
       reads.push_back('{next_serial, m_axi_arid, m_axi_araddr, int'(m_axi_arlen) + 1, 0,
-                      cycle + longint'(read_latency) - 1 + slow_extra(m_axi_araddr),
+                      cycle + longint'(read_latency) - 1 + slow_extra(m_axi_arid, m_axi_araddr),
                       response_for(1'b0, m_axi_arid, m_axi_araddr)});
       next_serial++;
       read_bursts++;

@@ -514,7 +514,7 @@ module tb_anm_cfar
               m_axi_arvalid === 1'b0 && m_axi_bready === 1'b0 && m_axi_rready === 1'b0 &&
               (!irq_too || irq === 1'b0),
           $sformatf(
-          "apb.txt line %0d: %s: pready %b awvalid %b wvalid %b arvalid %b bready %b rready %b irq %b",
+          "apb.txt line %0d: %s: pready %b, AW %b, W %b, AR %b, B %b, R %b, irq %b",
           line_number,
           when,
           s_apb_pready,
@@ -592,7 +592,6 @@ module tb_anm_cfar
     logic error;
     bit timed_out;
     bit is_write;
-    longint unsigned released;
 
     is_write = words.size() > 2 && words[2] == "W";
     parse_error = words.size() != (is_write ? 5 : 6) || !(words[2] inside {"R", "W"});
@@ -605,7 +604,6 @@ module tb_anm_cfar
       return;
     end
     reset_block(value - 1, 1'b0);
-    released = cycle;
     if (is_write) begin
       u_apb.write(`ANM_APB_ADDR_W'(addr), `ANM_APB_DATA_W'(data), 4'hF, error, timed_out);
     end else begin
@@ -614,13 +612,12 @@ module tb_anm_cfar
     check(!timed_out && error === 1'b0 && u_apb.last_waits == 0 &&
               (is_write || (64'(rdata) & mask) === (data & mask)),
           $sformatf(
-          "apb.txt line %0d: first access after reset to %04h: data %08h PSLVERR %b, %0d wait states, done %0d cycles after release",
+          "apb.txt line %0d: first access after reset to %04h: data %08h PSLVERR %b, %0d waits",
           line_number,
           addr,
           rdata,
           error,
-          u_apb.last_waits,
-          cycle - released
+          u_apb.last_waits
           ));
   endtask
 
@@ -701,21 +698,24 @@ module tb_anm_cfar
           ));
   endtask
 
-  // WAITADDR AR|AW low high timeout: wait for a burst accepted in the range
+  // WAITADDR AR|AR0|AR1|AW low high timeout: wait for a burst accepted in the
+  // range, of one read ID if given
   task automatic wait_address();
     longint unsigned low;
     longint unsigned high;
     longint timeout;
     longint waited;
+    int read_id;
     parse_error = words.size() != 5;
     low = arg_hex(2, `ANM_ADDR_W);
     high = arg_hex(3, `ANM_ADDR_W);
     timeout = arg_decimal(4);
-    if (parse_error || !(words[1] inside {"AR", "AW"})) begin
+    if (parse_error || !(words[1] inside {"AR", "AR0", "AR1", "AW"})) begin
       not_understood();
       return;
     end
-    u_mem.watch(words[1] == "AW", low, high);
+    read_id = (words[1] == "AR0") ? 0 : (words[1] == "AR1") ? 1 : -1;
+    u_mem.watch(words[1] == "AW", low, high, read_id);
     waited = 0;
     while (u_mem.watch_hits == 0 && waited < timeout) begin
       @(posedge clk);
@@ -727,21 +727,26 @@ module tb_anm_cfar
     @(posedge clk);
   endtask
 
+  // PENDR low high want [id]: whether the model holds an open read in the range
   task automatic pending_read();
     longint unsigned low;
     longint unsigned high;
     longint want;
-    parse_error = words.size() != 4;
+    longint read_id;
+    bit open_read;
+    parse_error = !(words.size() inside {4, 5});
     low = arg_hex(1, `ANM_ADDR_W);
     high = arg_hex(2, `ANM_ADDR_W);
     want = arg_decimal(3);
+    read_id = (words.size() == 5) ? arg_decimal(4) : -1;
     if (parse_error) begin
       not_understood();
       return;
     end
-    check(u_mem.pending_read_in(low, high) == 1'(want), $sformatf(
+    open_read = u_mem.pending_read_in(low, high, int'(read_id));
+    check(open_read == 1'(want), $sformatf(
           "apb.txt line %0d: read pending in %010h to %010h is %b, want %0d", line_number, low,
-          high, u_mem.pending_read_in(low, high), want));
+          high, open_read, want));
   endtask
 
   // ERRAT R|R0|R1|B low high resp skip count
@@ -766,19 +771,22 @@ module tb_anm_cfar
     u_mem.add_error_at(words[1] == "B", read_id, low, high, 2'(resp), skip, count);
   endtask
 
+  // SLOWR low high extra [id]
   task automatic slow_reads();
     longint unsigned low;
     longint unsigned high;
     longint extra;
-    parse_error = words.size() != 4;
+    longint read_id;
+    parse_error = !(words.size() inside {4, 5});
     low = arg_hex(1, `ANM_ADDR_W);
     high = arg_hex(2, `ANM_ADDR_W);
     extra = arg_decimal(3);
+    read_id = (words.size() == 5) ? arg_decimal(4) : -1;
     if (parse_error) begin
       not_understood();
       return;
     end
-    u_mem.add_slow(low, high, extra);
+    u_mem.add_slow(low, high, extra, int'(read_id));
   endtask
 
   // Races against a result arriving. The irq flop rises one cycle after
@@ -930,7 +938,7 @@ module tb_anm_cfar
       if (next_write < 0 && longint'(edges[i]) > arrival) next_write = longint'(edges[i]);
       if (kind != "W1C") begin
         check(effects[i] == (longint'(edges[i]) > arrival), $sformatf(
-              "apb.txt line %0d: RACE %s request at edge %0d took effect %b, result arrived at edge %0d",
+              "apb.txt line %0d: RACE %s at edge %0d took effect %b, result arrived at edge %0d",
               line_number,
               kind,
               edges[i],
@@ -942,7 +950,7 @@ module tb_anm_cfar
     if (kind == "W1C") begin
       // JOB_END is set from the arrival edge until the first write after it
       check(next_write > 0 && irq_fall == next_write + 1, $sformatf(
-            "apb.txt line %0d: RACE W1C: set at edge %0d, next clear at edge %0d, irq fell at edge %0d",
+            "apb.txt line %0d: RACE W1C: set at edge %0d, cleared at edge %0d, irq fell at %0d",
             line_number,
             arrival,
             next_write,
