@@ -1,5 +1,8 @@
 // APB4 master tasks for the top-level testbench
 
+// The skew below must not round to zero, so the time unit is set here
+`timescale 1ns / 1ps
+
 `include "anm_defs.vh"
 
 module anm_apb_driver (

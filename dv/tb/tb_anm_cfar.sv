@@ -652,8 +652,8 @@ module tb_anm_cfar
 
   // AXI traffic checks
 
-  longint unsigned snap_reads;
-  longint unsigned snap_writes;
+  longint snap_reads;
+  longint snap_writes;
 
   task automatic axi_quiet();
     longint value;
@@ -686,13 +686,13 @@ module tb_anm_cfar
       not_understood();
       return;
     end
-    check(u_mem.read_bursts - snap_reads <= max_reads &&
-              u_mem.write_bursts - snap_writes <= max_writes,
+    check(longint'(u_mem.read_bursts) - snap_reads <= max_reads &&
+              longint'(u_mem.write_bursts) - snap_writes <= max_writes,
           $sformatf(
           "apb.txt line %0d: %0d read and %0d write bursts since AXISNAP, want at most %0d and %0d",
           line_number,
-          u_mem.read_bursts - snap_reads,
-          u_mem.write_bursts - snap_writes,
+          longint'(u_mem.read_bursts) - snap_reads,
+          longint'(u_mem.write_bursts) - snap_writes,
           max_reads,
           max_writes
           ));
@@ -996,8 +996,8 @@ module tb_anm_cfar
       "WAITADDR": wait_address();
       "PENDR": pending_read();
       "AXISNAP": begin
-        snap_reads  = u_mem.read_bursts;
-        snap_writes = u_mem.write_bursts;
+        snap_reads  = longint'(u_mem.read_bursts);
+        snap_writes = longint'(u_mem.write_bursts);
       end
       "AXINEW": axi_new();
       "QUIET": axi_quiet();
@@ -1012,7 +1012,8 @@ module tb_anm_cfar
         value = arg_decimal(1);
         if (parse_error) not_understood();
         else
-          check(u_apb.last_waits >= value && u_apb.last_waits <= arg_decimal(2), $sformatf(
+          check(longint'(u_apb.last_waits) >= value &&
+                    longint'(u_apb.last_waits) <= arg_decimal(2), $sformatf(
                 "apb.txt line %0d: last access took %0d wait states", line_number,
                 u_apb.last_waits));
       end
@@ -1024,7 +1025,7 @@ module tb_anm_cfar
         value = arg_decimal(1);
         if (parse_error) not_understood();
         else
-          check(u_mem.error_bursts >= value, $sformatf(
+          check(longint'(u_mem.error_bursts) >= value, $sformatf(
                 "apb.txt line %0d: %0d error responses given, want at least %0d", line_number,
                 u_mem.error_bursts, value));
       end
