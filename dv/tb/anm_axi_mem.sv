@@ -135,6 +135,11 @@ module anm_axi_mem
   int unsigned watch_hits = 0;
   bit no_new_reads = 1'b0;
   int unsigned new_reads_unwinding = 0;
+
+  // Cycles in which the block took its first error read beat and first
+  // error write response since ERRMARK, or -1
+  longint first_error_read = -1;
+  longint first_error_write = -1;
   longint hold_left = 0;
   int unsigned next_serial = 0;
   int unsigned read_serial = 0;
@@ -279,6 +284,22 @@ module anm_axi_mem
     watch_low = low;
     watch_high = high;
     watch_hits = 0;
+  endfunction
+
+  // Every held or slowed response is offered at once: read data of the
+  // oldest burst of each ID and the oldest write response in the same cycle
+  function automatic void release_all();
+    foreach (reads[i]) if (reads[i].due > cycle) reads[i].due = cycle;
+    foreach (responses[i]) begin
+      responses[i].held = 1'b0;
+      if (responses[i].due > cycle) responses[i].due = cycle;
+    end
+    hold_left = 0;
+  endfunction
+
+  function automatic void mark_errors();
+    first_error_read  = -1;
+    first_error_write = -1;
   endfunction
 
   function automatic void forbid_reads(bit on);
@@ -506,6 +527,12 @@ module anm_axi_mem
 
     // Read data
     r_busy = rvalid_reg;
+    if (r_fire && m_axi_rresp != `ANM_RESP_OKAY && first_error_read < 0) begin
+      first_error_read = longint'(cycle);
+    end
+    if (b_fire && m_axi_bresp != `ANM_RESP_OKAY && first_error_write < 0) begin
+      first_error_write = longint'(cycle);
+    end
     if (r_fire) begin
       index = find_read(read_serial);
       read_beats++;

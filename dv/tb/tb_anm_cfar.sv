@@ -1018,6 +1018,16 @@ module tb_anm_cfar
                 u_apb.last_waits));
       end
       "RACE": race();
+      "RELEASEALL": u_mem.release_all();
+      "ERRMARK": u_mem.mark_errors();
+      "SAMECYCLE":
+      check(u_mem.first_error_read >= 0 && u_mem.first_error_read == u_mem.first_error_write,
+            $sformatf(
+            "apb.txt line %0d: first error read beat taken in cycle %0d, error response in %0d",
+            line_number,
+            u_mem.first_error_read,
+            u_mem.first_error_write
+            ));
       "IRQLAT": irq_latency();
       "RLE": read_at_most();
       "ERRBURSTS": begin
