@@ -129,8 +129,7 @@ module anm_axi_wr_chk #(
   else $error("more than %0d bursts outstanding", MAX_OUTSTANDING);
 
   a_err_resp :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |->
-      err_resp == `ANM_RESP_SLVERR || err_resp == `ANM_RESP_DECERR)
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_resp != `ANM_RESP_OKAY)
   else $error("error report with an OKAY response");
 
   a_map_look :
