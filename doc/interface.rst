@@ -107,8 +107,8 @@ reset.
 
 Reset returns the registers to the reset values in the tables below, empties
 both queues, clears the queue halt and forgets all jobs and all outstanding
-AXI transactions. The threshold table RAM keeps unknown contents and must be
-loaded before use. Because outstanding transactions are forgotten, the AXI peer
+AXI transactions. Reset neither clears the threshold table RAM nor promises to
+keep it, so software reloads the table after every reset. Because outstanding transactions are forgotten, the AXI peer
 must be reset together with the block. An APB access in progress when reset is
 asserted is abandoned and must be started again.
 
@@ -250,7 +250,12 @@ in the queue. A PUSH that finds the queue full, or a POP that finds the
 result queue empty, is skipped and the write answers PSLVERR. The other actions
 of that write still take effect. The queues are judged as they stood before the
 cycle of the write, so a job that starts, or a result that arrives, in that same
-cycle does not change the outcome.
+cycle does not change the outcome. The one exception is the order above: a PUSH
+in the same write as ABORT always finds room, even when the queue was full.
+
+A STATUS read started after an ABORT write has completed shows ``UNWINDING`` set,
+or ``BUSY`` clear if the job has already ended. A job issues no AXI transaction
+before its config check and table copy have ended.
 
 STATUS
 ------
@@ -280,7 +285,7 @@ register one cycle later.
 ====  ========  ======  =====  ====================================================
 Bit   Field     Access  Reset  Set when
 ====  ========  ======  =====  ====================================================
-0     JOB_END   W1C     0      Any job ends and its result entry is added
+0     JOB_END   W1C     0      Any job ends, in the cycle its result entry is added
 1     ERROR     W1C     0      A job ends with status CONFIG or BUS
 2     TIMEOUT   W1C     0      The watchdog of the running job expires (at once,
                                before the job has unwound)
@@ -425,7 +430,8 @@ The 40-bit record base, snapshot base and the per-look cube and map bases are
 written as LO and HI halves. ``CHMASK`` word w bit b is the mask bit of channel
 32w+b (channel 0 is ``CHMASK0`` bit 0, channel 191 is ``CHMASK5`` bit 31). A set
 bit includes the channel in the sum. The reset value includes no channel, so
-software writes ``0xFFFFFFFF`` to all six words to use every channel. Looks l >= L are not used and their registers are not checked.
+software writes ``0xFFFFFFFF`` to all six words to use every channel. Looks
+l >= L are not used and their registers are not checked.
 
 Config checks
 -------------
@@ -441,16 +447,17 @@ Bit  Name      Fails when
 0    LOOKS     L = 0 or L > 4
 1    RANGE     R = 0 or R > MAX_RANGE
 2    DOPPLER   D = 0 or D > MAX_DOPPLER
-3    WINDOW    Tr = 0, Tr > 32, Gr > 4, Td > 8 or Gd > 3
+3    WINDOW    Tr = 0, Tr > 32, Gr > 4 or Td > 8 (every 2-bit Gd is legal)
 4    RSPAN     R < 2*(Tr+Gr)+1
 5    DSPAN     2*(Td+Gd)+1 > D
 6    EST       EST = 7
 7    FUSE      POOLED = 0 and (FUSE_K = 0 or FUSE_K > L)
 8    OSK       EST is OS or CMLD and (K = 0 or K > 2*Tr)
 9    CAP       CAP = 0 or CAP > 4,096
-10   ALIGN     For some look l < L, the cube base, DSTRIDE, RSTRIDE or map base is
-               not a multiple of 32, or the record base or snapshot base is not
-11   STRIDE    For some look l < L, RSTRIDE < 768
+10   ALIGN     For some look l < min(L, 4), the cube base, DSTRIDE, RSTRIDE or map
+               base is not a multiple of 32, or the record base or snapshot base
+               is not
+11   STRIDE    For some look l < min(L, 4), RSTRIDE < 768
 ===  ========  ===================================================================
 
 RSPAN means that at most one side of the range window is ever cut off by a range
