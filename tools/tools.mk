@@ -3,11 +3,17 @@
 SIM ?= poppy
 SYNTH ?= gatesyn
 
+# Runs of one build share its compiled image through this folder; the
+# simulator checks the sources on every run, so a changed file is never
+# taken from it
+SIM_CACHE ?= $(BUILD_DIR)/sim-cache
+SIM_OPTIONS ?= --cache $(SIM_CACHE)
+
 # $(call sim_run,FILELIST,TOP,SEED,PLUSARGS)
-sim_run = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
+sim_run = $(SIM) sim $(SIM_OPTIONS) -f $(1) --top $(2) --seed $(3) $(4)
 
 # $(call sim_run_random,FILELIST,TOP,SEED,PLUSARGS,MODULE): random start state in MODULE
-sim_run_random = $(SIM) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(5) $(4)
+sim_run_random = $(SIM) sim $(SIM_OPTIONS) -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(5) $(4)
 
 # $(call elab_run,TOP,FILELIST,TRUSTED_FILES): refuses latches, loops, undriven and
 # multiply driven nets, also in logic that no output reads (--portable)
