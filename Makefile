@@ -3,6 +3,7 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 .DEFAULT_GOAL := help
+.SECONDEXPANSION:
 
 BUILD_DIR ?= build
 PYTHON ?= python3
@@ -22,6 +23,7 @@ UNIT_TESTS :=
 TOP_TESTS :=
 FORMAL_JOBS :=
 MODEL_TESTS :=
+VLT_UNITS :=
 -include $(wildcard dv/units/*/unit.mk)
 -include $(wildcard dv/formal/*/formal.mk)
 -include $(wildcard dv/tb/tb.mk)
@@ -35,10 +37,11 @@ SMALL_PARAMS := -GMAX_RANGE=64 -GMAX_DOPPLER=16
 help:
 	@echo "make lint      Verilator -Wall and slang on the shipped builds"
 	@echo "make test      unit, model and top-level tests"
+	@echo "make coverage  line, branch and cover-point figures of the test runs"
 	@echo "make elab      synthesis read of the whole design (latches, loops, drivers)"
 	@echo "make formal    SymbiYosys proofs"
 	@echo "make mutants   planted-fault runs"
-	@echo "make ci        what CI runs"
+	@echo "make ci        what CI runs, with a summary of the steps"
 
 # Lint
 
@@ -69,23 +72,53 @@ elab:
 
 TEST_TARGETS := $(UNIT_TESTS) $(MODEL_TESTS) $(TOP_TESTS)
 
+# Verilator runs are file targets, so they are cleared here to run again
 .PHONY: test
 test:
-	@rm -rf $(RESULTS)
+	@rm -rf $(RESULTS) $(VLT_TOP_RUNS) $(VLT_UNIT_RUNS)
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory -k $(addprefix $(RESULTS)/,$(addsuffix .status,$(TEST_TARGETS))) || true
-	@$(PYTHON) dv/scripts/summarize.py $(RESULTS) $(TEST_TARGETS)
+	@$(PYTHON) dv/scripts/summarize.py --targets $(RESULTS) $(TEST_TARGETS)
 
 $(RESULTS)/%.status:
 	@mkdir -p $(RESULTS)
 	@echo "running $*"
 	@if $(MAKE) --no-print-directory $* > $(RESULTS)/$*.log 2>&1; then echo pass > $@; else echo fail > $@; fi
 
+# Coverage of the Verilator runs of make test, which it runs where they are
+# missing or out of date
+
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_TARGET ?= 90
+
+.PHONY: coverage
+coverage: $$(addsuffix /result,$$(COVERAGE_RUNS))
+	@$(PYTHON) dv/scripts/coverage_report.py --runs $(COVERAGE_RUNS) \
+	  --known-issues dv/tests/known_issues.tsv --merged $(COVERAGE_DIR)/merged.dat \
+	  --units dv/coverage/units.tsv --file-list $(RTL_F) \
+	  --exclusions dv/coverage/exclusions.txt --target $(COVERAGE_TARGET) \
+	  --out $(COVERAGE_DIR)/report.txt
+
 .PHONY: formal
 formal: $(FORMAL_JOBS)
 
+# CI steps in order, each to the end; a step listed in the known issues does
+# not fail the summary
+CI_STEPS := lint elab test coverage formal mutants-ci
+CI_DIR := $(BUILD_DIR)/ci
+
 .PHONY: ci
-ci: lint elab test
+ci:
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@TIMEFORMAT="%R s wall, %U s user, %S s system"; \
+	for step in $(CI_STEPS); do \
+	  echo "ci step $$step"; \
+	  if ( time $(MAKE) --no-print-directory $$step > $(CI_DIR)/$$step.log 2>&1 ) 2> $(CI_DIR)/$$step.time; \
+	  then echo pass > $(CI_DIR)/$$step.status; else echo fail > $(CI_DIR)/$$step.status; fi; \
+	  echo "ci step $$step: $$(cat $(CI_DIR)/$$step.status), $$(tail -1 $(CI_DIR)/$$step.time)"; \
+	done
+	@$(PYTHON) dv/scripts/summarize.py --targets $(CI_DIR) $(CI_STEPS)
 
 .PHONY: clean
 clean:

@@ -1,38 +1,74 @@
-# Top-level testbench under Verilator, built once with assertions and line
-# coverage on. Each run starts the block from random register values.
+# Verilator builds with assertions, line and branch coverage and the cover
+# points: one build of the top-level testbench runs every case from a random
+# start state, and each unit testbench gets a build of its own. The runs are
+# file targets, so make coverage reuses what make test has run.
+
+VLT_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique --coverage-line --coverage-user
+VLT_RUN_FLAGS := +verilator+rand+reset+2
+VLT_BUILD_JOBS ?= 2
+# The unit runs take seconds, so their builds skip most C++ optimization
+VLT_UNIT_OPT ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+VLT_DEPS := $(wildcard rtl/*.v rtl/*.vh rtl/checkers/*.sv rtl/*.f dv/models/*.v dv/models/*.f)
+MODEL_DEPS := $(wildcard dv/model/*.py)
+
+# $(call vlt_build,FILELIST,TOP,OBJDIR,BINARY,OPTIONS)
+define vlt_build
+	@mkdir -p $(3)
+	@echo "verilator build of $(2)"
+	@verilator $(VLT_FLAGS) $(5) -f $(1) --top-module $(2) -Mdir $(3) -o $(4) \
+	  -j $(VLT_BUILD_JOBS) > $(3)/build.log 2>&1 || { tail -30 $(3)/build.log; exit 1; }
+endef
+
+# Top level
 
 VLT_TOP_DIR := $(BUILD_DIR)/top-verilator
 VLT_TOP_BIN := $(VLT_TOP_DIR)/obj/Vtb_anm_cfar
-VLT_TOP_COVERAGE ?= --coverage-line --coverage-user
-VLT_TOP_JOBS ?= 4
-VLT_TOP_SOURCES := $(shell cat rtl/anm_cfar.f dv/models/models.f rtl/checkers.f 2>/dev/null | grep -v '^[-+]') \
-  rtl/anm_defs.vh dv/tb/anm_tb_pkg.sv dv/tb/anm_apb_driver.sv dv/tb/anm_axi_mem.sv dv/tb/tb_anm_cfar.sv
+VLT_TOP_RUNS := $(VLT_TOP_DIR)/runs
+TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.f)
 
-.PHONY: vlt-top-build test-top-verilator $(addprefix vlt-top-,$(TOP_CASE_NAMES))
+TOP_TESTS += test-top-random
+
+.PHONY: vlt-top-build test-top-random
 
 vlt-top-build: $(VLT_TOP_BIN)
 
-$(VLT_TOP_BIN): $(VLT_TOP_SOURCES) $(TOP_TB_F)
-	@mkdir -p $(VLT_TOP_DIR)
-	verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
-	  --x-assign unique --x-initial unique $(VLT_TOP_COVERAGE) \
-	  -f $(TOP_TB_F) --top-module tb_anm_cfar \
-	  -Mdir $(VLT_TOP_DIR)/obj -o Vtb_anm_cfar -j $(VLT_TOP_JOBS) > $(VLT_TOP_DIR)/build.log 2>&1 \
-	  || { tail -30 $(VLT_TOP_DIR)/build.log; exit 1; }
+$(VLT_TOP_BIN): $(VLT_DEPS) $(TB_DEPS)
+	$(call vlt_build,$(TOP_TB_F),tb_anm_cfar,$(VLT_TOP_DIR)/obj,Vtb_anm_cfar,)
 
-# make vlt-top-NAME runs one case; coverage goes to its own folder
-$(addprefix vlt-top-,$(TOP_CASE_NAMES)): vlt-top-%: $(VLT_TOP_BIN)
-	$(call top_case,$*,$(VLT_TOP_DIR)/$*,$(VLT_TOP_BIN) +case=$(VLT_TOP_DIR)/$*/case \
-	  +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
-	  +verilator+coverage+file+$(VLT_TOP_DIR)/$*/coverage.dat)
+# make build/top-verilator/runs/NAME/result runs one case
+$(VLT_TOP_RUNS)/%/result: $(VLT_TOP_BIN) $(TOP_CASE_DIR)/%.json $(MODEL_DEPS)
+	$(call top_case,$*,$(VLT_TOP_RUNS)/$*,$(VLT_TOP_BIN) +case=$(VLT_TOP_RUNS)/$*/case \
+	  +verilator+seed+$(TOP_SEED) $(VLT_RUN_FLAGS) \
+	  +verilator+coverage+file+$(VLT_TOP_RUNS)/$*/coverage.dat)
 
-test-top-verilator: $(addprefix vlt-top-,$(TOP_CASE_NAMES))
-	@$(PYTHON) dv/tb/summarize.py $(VLT_TOP_DIR) $(TOP_CASE_NAMES)
+test-top-random: $$(addprefix $(VLT_TOP_RUNS)/,$$(addsuffix /result,$$(TOP_CASE_NAMES)))
+	@$(PYTHON) dv/scripts/summarize.py --runs $(VLT_TOP_RUNS) $(TOP_CASE_NAMES)
 
-# Two cases in every test run keep the testbench working under Verilator
-VLT_TOP_SMOKE := ca_one_look ca_two_look
-TOP_TESTS += test-verilator
+# Units: each unit.mk adds its name to VLT_UNITS, with its file list at
+# dv/units/NAME/NAME.f and its testbench module tb_anm_NAME
 
-.PHONY: test-verilator
-test-verilator: $(addprefix vlt-top-,$(VLT_TOP_SMOKE))
-	@$(PYTHON) dv/tb/summarize.py $(VLT_TOP_DIR) $(VLT_TOP_SMOKE)
+VLT_UNIT_DIR := $(BUILD_DIR)/units-verilator
+VLT_UNIT_RUNS := $(VLT_UNIT_DIR)/runs
+UNIT_SEED ?= 3
+
+$(VLT_UNIT_DIR)/%/Vtb: $(VLT_DEPS) $$(wildcard dv/units/$$*/*.f dv/units/$$*/*.sv)
+	$(call vlt_build,dv/units/$*/$*.f,tb_anm_$*,$(VLT_UNIT_DIR)/$*,Vtb,$(VLT_UNIT_OPT))
+
+$(VLT_UNIT_RUNS)/%/result: $(VLT_UNIT_DIR)/%/Vtb
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@if $< +verilator+seed+$(UNIT_SEED) $(VLT_RUN_FLAGS) \
+	  +verilator+coverage+file+$(@D)/coverage.dat > $(@D)/sim.log 2>&1; \
+	  then echo pass > $@; else echo fail > $@; fi
+	@echo "unit $*: $$(cat $@)"
+
+# make test-NAME-verilator runs one unit testbench
+test-%-verilator: $(VLT_UNIT_RUNS)/%/result
+	@$(PYTHON) dv/scripts/summarize.py --runs $(VLT_UNIT_RUNS) $*
+
+# Pattern-rule files would otherwise be removed as intermediate
+.PRECIOUS: $(VLT_UNIT_DIR)/%/Vtb $(VLT_UNIT_RUNS)/%/result $(VLT_TOP_RUNS)/%/result
+
+# The runs behind the coverage figures
+COVERAGE_RUNS = $(addprefix $(VLT_TOP_RUNS)/,$(TOP_CASE_NAMES)) $(addprefix $(VLT_UNIT_RUNS)/,$(VLT_UNITS))

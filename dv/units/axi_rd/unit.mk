@@ -1,6 +1,8 @@
-# AXI read master unit testbench, once from reset and once from a random start state
+# AXI read master unit testbench, in the simulator from reset and from a random
+# start state, and under Verilator from a random start state
 
-UNIT_TESTS += test-axi_rd
+UNIT_TESTS += test-axi_rd test-axi_rd-verilator
+VLT_UNITS += axi_rd
 
 .PHONY: test-axi_rd
 test-axi_rd:

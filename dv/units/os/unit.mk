@@ -1,6 +1,8 @@
-# Sorted window unit test, once from reset and once from a random start state
+# Sorted window unit test, in the simulator from reset and from a random start
+# state, and under Verilator from a random start state
 
-UNIT_TESTS += test-os
+UNIT_TESTS += test-os test-os-verilator
+VLT_UNITS += os
 
 .PHONY: test-os
 test-os:

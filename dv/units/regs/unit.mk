@@ -1,6 +1,7 @@
-# Register file unit test
+# Register file unit test, in the simulator from reset and under Verilator from a random start state
 
-UNIT_TESTS += test-regs
+UNIT_TESTS += test-regs test-regs-verilator
+VLT_UNITS += regs
 
 .PHONY: test-regs
 test-regs:

@@ -1,6 +1,7 @@
-# Window sum unit test
+# Window sum unit test, in the simulator from reset and under Verilator from a random start state
 
-UNIT_TESTS += test-winsum
+UNIT_TESTS += test-winsum test-winsum-verilator
+VLT_UNITS += winsum
 
 .PHONY: test-winsum
 test-winsum:
