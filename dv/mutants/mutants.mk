@@ -14,11 +14,16 @@ MTEST_INTEG := ca_two_look ca_saturating_map
 MTEST_DECIDE := ca_two_look est_go_so est_wca est_pooled
 MTEST_PEAK := ca_doppler_shapes ca_saturated_run ca_one_row ca_filter_off_slope
 
-# $(call mutant_cases,NAMES): run the cases, fail unless every one passes
-mutant_cases = $(MAKE) --no-print-directory $(addprefix top-,$(1)) && \
-	$(PYTHON) dv/tb/summarize.py $(TOP_OUT) $(1)
+# $(call mutant_cases,NAMES): run the cases one after another and fail at the
+# first one that does not pass. MUTANT_FIRST (set per row by run.py) names
+# the cases to run ahead of the others; every case of NAMES still runs.
+mutant_order = $(filter $(1),$(MUTANT_FIRST)) $(filter-out $(MUTANT_FIRST),$(1))
+mutant_cases = for name in $(call mutant_order,$(1)); do \
+	$(MAKE) --no-print-directory top-$$name && \
+	$(PYTHON) dv/scripts/summarize.py --runs $(TOP_OUT) $$name || exit 1; \
+	done
 
-.PHONY: mutants mutants-ci mtest-ctl mtest-axi_wr mtest-rowbuf mtest-gather mtest-integ mtest-decide mtest-peak
+.PHONY: mutants mutants-ci mutants-measure mtest-ctl mtest-axi_wr mtest-rowbuf mtest-gather mtest-integ mtest-decide mtest-peak
 
 mtest-ctl:
 	$(call mutant_cases,$(MTEST_CTL))
@@ -36,6 +41,17 @@ mtest-decide:
 mtest-peak:
 	$(call mutant_cases,$(MTEST_PEAK))
 
+# The case sets of the targets above, read by run.py --measure
+.PHONY: mutant-cases
+mutant-cases:
+	@echo "mtest-ctl: $(MTEST_CTL)"
+	@echo "mtest-axi_wr: $(MTEST_AXI_WR)"
+	@echo "mtest-rowbuf: $(MTEST_ROWBUF)"
+	@echo "mtest-gather: $(MTEST_GATHER)"
+	@echo "mtest-integ: $(MTEST_INTEG)"
+	@echo "mtest-decide: $(MTEST_DECIDE)"
+	@echo "mtest-peak: $(MTEST_PEAK)"
+
 # Equivalence proof of one surviving row: make mutant-equiv ID=Mnn
 .PHONY: mutant-equiv
 mutant-equiv:
@@ -50,3 +66,7 @@ mutants:
 mutants-ci:
 	@test -n "$(MUTANT_CI_UNITS)" || { echo "no units listed in dv/mutants/ci_units.txt"; exit 1; }
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --limit $(MUTANT_LIMIT) --units "$(MUTANT_CI_UNITS)"
+
+# Rewrites order.tsv from runs of every case of every row
+mutants-measure:
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --measure

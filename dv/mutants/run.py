@@ -5,6 +5,11 @@ Every row of the table is a deliberate test bug. A row is killed when its
 test fails on the mutated copy; a copy that does not build, or a run that
 hits the wall-clock limit, counts as neither kill nor survival and fails
 this script, as does a survivor that is not waived in the table.
+
+A row's top-level cases run one at a time and stop at the first failure.
+order.tsv names, for each row, the cases that killed it when every case was
+run (--measure writes it); they run first, and the rest follow in the
+order of the row's test.
 """
 
 import argparse
@@ -13,8 +18,11 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+
+ORDER = Path("dv/mutants/order.tsv")
 
 
 def tracked_files():
@@ -50,23 +58,17 @@ def apply(root: Path, row) -> bool:
     return True
 
 
-def run_row(row, files, work: Path, limit: int):
+def run_row(row, files, work: Path, limit: int, first):
     root = work / row["id"]
     make_copy(root, files)
     if not apply(root, row):
         return row["id"], "line-gone", ""
-    build = subprocess.run(
-        ["make", "--no-print-directory", "lint-verilator"], cwd=root, capture_output=True, text=True
-    )
-    if build.returncode != 0 and "%Error" in build.stdout + build.stderr and "Exiting due to" in (
-        build.stdout + build.stderr
-    ):
-        errors = [l for l in (build.stdout + build.stderr).splitlines() if l.startswith("%Error") and "Exiting" not in l]
-        if errors:
-            return row["id"], "build-error", errors[0]
+    error = build_error(root)
+    if error:
+        return row["id"], "build-error", error
     try:
         test = subprocess.run(
-            ["make", "--no-print-directory", row["test"]],
+            ["make", "--no-print-directory", row["test"], f"MUTANT_FIRST={first.get(row['id'], '')}"],
             cwd=root,
             capture_output=True,
             text=True,
@@ -74,11 +76,66 @@ def run_row(row, files, work: Path, limit: int):
         )
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
+    finally:
+        shutil.rmtree(root / "build" / "sim-cache", ignore_errors=True)
     log = (test.stdout + test.stderr).splitlines()
+    (work / f"{row['id']}.log").write_text("\n".join(log) + "\n")
     if any("No rule to make target" in line for line in log):
         return row["id"], "build-error", "test target missing"
     status = "killed" if test.returncode != 0 else "survived"
     return row["id"], status, log[-1] if log else ""
+
+
+def build_error(root: Path) -> str:
+    """First error of a full-design elaboration of the mutated copy, or ''."""
+    models = (root / "dv/models/models.f").read_text().split()
+    build = subprocess.run(
+        ["slang", "-q", "-f", "rtl/anm_cfar.f", *models, "--top", "anm_cfar"],
+        cwd=root, capture_output=True, text=True)
+    if build.returncode == 0:
+        return ""
+    errors = [line for line in (build.stdout + build.stderr).splitlines() if "error" in line]
+    return errors[0] if errors else "elaboration failed"
+
+
+def measure_row(row, files, work: Path, cases):
+    """Run every case of the row's test on the mutated copy; return the killers by run time."""
+    root = work / row["id"]
+    make_copy(root, files)
+    if not apply(root, row) or build_error(root):
+        return row["id"], None
+    killers = []
+    if row["test"] in cases:
+        for name in cases[row["test"]]:
+            start = time.monotonic()
+            subprocess.run(["make", "--no-print-directory", f"top-{name}"], cwd=root,
+                           capture_output=True, text=True)
+            took = time.monotonic() - start
+            result = root / "build" / "top" / name / "result"
+            if not result.exists() or result.read_text().strip() != "pass":
+                killers.append((took, name))
+    shutil.rmtree(root / "build" / "sim-cache", ignore_errors=True)
+    return row["id"], [name for _, name in sorted(killers)]
+
+
+def row_cases():
+    """Top-level cases of each mtest target, as mutants.mk lists them."""
+    out = subprocess.run(["make", "-s", "--no-print-directory", "mutant-cases"],
+                         capture_output=True, text=True, check=True)
+    cases = {}
+    for line in out.stdout.splitlines():
+        target, _, names = line.partition(":")
+        cases[target.strip()] = names.split()
+    return cases
+
+
+def read_order():
+    first = {}
+    if ORDER.exists():
+        for line in ORDER.read_text().splitlines()[1:]:
+            ident, _, names = line.partition("\t")
+            first[ident] = names.strip()
+    return first
 
 
 def main() -> int:
@@ -89,6 +146,8 @@ def main() -> int:
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per run")
+    parser.add_argument("--measure", action="store_true",
+                        help="run every case of each row and write the killers to order.tsv")
     args = parser.parse_args()
 
     with open(args.table) as handle:
@@ -106,8 +165,28 @@ def main() -> int:
     files = tracked_files()
     work = Path(args.work)
     work.mkdir(parents=True, exist_ok=True)
+
+    if args.measure:
+        cases = row_cases()
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            found = dict(pool.map(lambda row: measure_row(row, files, work, cases), rows))
+        order = read_order()
+        for ident, killers in found.items():
+            if killers is not None:
+                order[ident] = " ".join(killers)
+        lines = ["id\tcases"] + [f"{ident}\t{order[ident]}" for ident in sorted(order)]
+        ORDER.write_text("\n".join(lines) + "\n")
+        for ident in sorted(found):
+            print(f"{ident}\t{found[ident]}")
+        return 0
+
+    # Rows whose test is a set of top-level cases go first, so the short unit
+    # rows fill in at the end
+    first = read_order()
+    rows.sort(key=lambda row: not row["test"].startswith("mtest-"))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, files, work, args.limit), rows))
+        results = list(pool.map(lambda row: run_row(row, files, work, args.limit, first), rows))
+    results.sort()
 
     by_id = {row["id"]: row for row in rows}
     killed = failed = 0
