@@ -1,0 +1,278 @@
+===================
+Verification plan
+===================
+
+Anemone-CFAR is verified against ``doc/interface.rst`` with a transaction-level
+reference model (``dv/model``), a directed top-level testbench, unit testbenches
+for the hardest units, SymbiYosys proofs at small sizes and bound SystemVerilog
+checkers that are active in every simulation. The model generates the stimulus
+and the expected memory image of each case, so expected values never come from
+the design.
+
+How the tests run
+=================
+
+A top-level case is a JSON file in ``dv/tests/cases``. The model turns it into a
+memory image, an APB script and the expected output, and the testbench
+(``dv/tb``) runs the script against the block with an AXI memory model that adds
+latency, backpressure and error responses. At the end every written byte is
+compared with the model, and the bound checkers report their own failures.
+
+``make test`` runs each case twice. The first run is in the simulator from
+unknown (X) state. The second is under Verilator from a random start state,
+with assertions, line and branch coverage and the cover points on. One
+Verilator build serves every case, so a case added to ``dv/tests/cases`` is
+picked up by both runs and by ``make coverage`` with no other change. Each
+unit testbench runs the same way: in the simulator as its own make target, and
+under a Verilator build of its own from a random start state.
+
+===================  =====================================================
+Target               What it runs
+===================  =====================================================
+``make test``        Unit testbenches, model tests and target measurements,
+                     and every top-level case in both runs
+``make coverage``    Merges the coverage of the Verilator runs, applies
+                     ``dv/coverage/exclusions.txt`` and checks the figures
+                     and the cover points
+``make formal``      The proofs below
+``make mutants-ci``  Planted faults of ``dv/mutants/mutants.tsv``
+===================  =====================================================
+
+A test that fails for a known, written-down reason is listed in
+``dv/tests/known_issues.tsv`` (a test name or make target, and the reason). The
+summaries report it as a known issue and do not count it as a failure. A
+listed test that passes is reported so that its row can be removed.
+
+Features
+========
+
+Each row names the cases, unit tests, proofs and cover points that exercise a
+feature of the interface specification. Every case also runs every checker in
+``rtl/checkers`` (port protocols, handshakes, queues and unit invariants).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 14 14 22
+
+   * - Feature
+     - Top-level cases
+     - Unit tests
+     - Proofs
+     - Cover points
+   * - APB access rules, register map, ID, interrupts
+     - every case (each script reads and checks registers), ca_two_look
+       (interrupt), ca_config_error
+     - test-regs
+     -
+     -
+   * - Job queue, result queue, halt and resume
+     - ca_back_to_back, ca_five_jobs_no_pop, ca_queue_full, ca_config_error
+     - test-regs
+     -
+     - c_jobq_full, c_push_refused
+   * - Threshold table and start-up copy
+     - ca_rows_and_looks, est_pooled
+     - test-regs
+     -
+     -
+   * - Config checks
+     - ca_config_error, ca_queue_full
+     - test-regs
+     - formal-ctl
+     - c_end_config, c_cfg_* (one per bit)
+   * - Integration, rounding and saturation
+     - every case, ca_saturating_map, ca_saturated_run
+     -
+     -
+     -
+   * - Fill order, bursts, 4 KB splits, read limit
+     - ca_range_stride, ca_snapshot_4k, throughput_cell_runs,
+       throughput_packed
+     - test-axi_rd
+     - formal-axi_rd
+     -
+   * - Row buffer and Doppler wrap
+     - ca_doppler_wrap, ca_one_row, ca_back_to_back, ca_doppler_shapes
+     -
+     - formal-rowbuf
+     -
+   * - Window sums and range edges
+     - ca_range_edges, ca_doppler_wrap, ca_thesis
+     - test-winsum
+     - formal-winsum
+     -
+   * - CA, GO, SO, WCA and CC estimators
+     - ca_one_look, est_go_so, est_wca, est_cc, ca_thesis
+     - test-winsum
+     -
+     - cg_job (estimator bins)
+   * - OS and CMLD estimators
+     - est_os_cmld, est_pooled
+     - test-os
+     - formal-os
+     - cg_job (estimator bins)
+   * - Fusion, k-of-L and pooled
+     - ca_two_look, ca_rows_and_looks, ca_saturating_map, est_pooled
+     -
+     -
+     - cg_job (estimator by looks by fusion)
+   * - Local-maximum filter and tie rule
+     - ca_one_row, ca_saturated_run, ca_doppler_shapes, ca_filter_off_slope
+     -
+     -
+     - c_lm_*
+   * - Range and Doppler offsets
+     - ca_doppler_shapes, ca_filter_off_slope, ca_thesis
+     -
+     -
+     - c_roff_*, c_doff_*
+   * - SNR field and its zero cases
+     - ca_snr_looks, ca_zero_cells
+     -
+     -
+     - c_snr_*
+   * - Cap, overflow and record count
+     - ca_cap_exact, ca_cap_overflow, ca_write_backpressure
+     - test-gather
+     -
+     - c_cap_reached, c_cap_exceeded
+   * - Records and snapshots, 4 KB crossing
+     - ca_snapshot_4k, ca_write_backpressure, ca_two_look
+     - test-gather
+     -
+     -
+   * - Error capture and unwinding
+     - err_slverr_cube
+     - test-axi_rd, test-gather
+     - formal-ctl
+     - c_end_bus, c_err_*
+   * - Abort
+     - err_abort_mid_frame
+     - test-regs
+     - formal-ctl
+     - c_end_aborted
+   * - Watchdog
+     - err_watchdog_holdb
+     -
+     - formal-ctl
+     - c_end_timeout
+   * - Reset in mid-traffic and first access after reset
+     - err_reset_mid_traffic, every case from a random start state
+     - test-regs, test-axi_rd, test-os
+     -
+     -
+   * - Integration rate at 200-cycle latency
+     - throughput_packed, throughput_cell_runs
+     - test-axi_rd
+     -
+     -
+
+The false-alarm and detection-probability targets are measured on the model
+alone by ``make targets``, which the test run includes. The model is checked
+bit for bit against the RTL by every case above.
+
+Proofs
+======
+
+=============  ==============================================================
+Job            Property
+=============  ==============================================================
+formal-axi_rd  No read beat is lost, duplicated or reordered, and at most 16
+               bursts are outstanding
+formal-winsum  Each running sum of one look equals the recomputed window sum
+formal-os      The sorted window stays sorted and holds exactly the window's
+               cells
+formal-rowbuf  No row slot still in use is overwritten
+formal-ctl     Every job ends, done or in error, within the stated bound
+=============  ==============================================================
+
+The sizes and depths of each proof are given in the README.
+
+Cover points
+============
+
+The cover points are cover properties and one covergroup in the bound checker
+``rtl/checkers/anm_cover_chk.sv``, which every top-level run carries. Verilator
+counts them with ``--coverage-user``, and ``make coverage`` reads the counts from
+the coverage data. Each one must be hit at least once.
+
+=====================================  ==========================================
+Cover point                            Hit when
+=====================================  ==========================================
+c_end_done, c_end_config, c_end_bus,   A job ends with that status
+c_end_timeout, c_end_aborted
+c_cfg_looks to c_cfg_stride            A CONFIG job end reports that bit of
+                                       CFG_ERR (twelve points)
+c_err_cube_slverr, c_err_cube_decerr   SLVERR or DECERR on a cube or map
+                                       read-back read
+c_err_snap_slverr, c_err_snap_decerr   The same on a snapshot read
+c_err_map_slverr, c_err_map_decerr     The same on a map write response
+c_err_gather_slverr,                   The same on a snapshot or record write
+c_err_gather_decerr                    response
+c_cap_reached                          A DONE job writes exactly CAP records
+                                       with OVF clear
+c_cap_exceeded                         A DONE job ends with OVF set
+c_jobq_full                            The job queue holds four jobs
+c_push_refused                         A PUSH to the full queue answers PSLVERR
+c_lm_greater_dropped                   A declared cell is dropped by a greater
+                                       neighbour
+c_lm_tie_earlier_declared_dropped      A declared cell with no greater
+                                       neighbour is dropped by an equal,
+                                       earlier, declared one
+c_lm_tie_earlier_undeclared_kept       A cell is kept beside an equal, earlier
+                                       neighbour that was not declared
+c_lm_tie_later_kept                    A cell is kept beside an equal, later
+                                       neighbour
+c_lm_tie_wrap_row_kept                 A cell in row 0 is kept beside an equal
+                                       neighbour in row D-1 (which follows it)
+c_lm_tie_wrap_row_dropped              A cell in row D-1 is dropped by an
+                                       equal, declared neighbour in row 0
+c_lm_single_row_tie                    A tie with D = 1
+c_lm_off_greater_kept                  With the filter off, a cell is kept
+                                       beside a greater neighbour
+c_roff_taken, c_doff_taken             A reported cell gets a range or Doppler
+                                       offset
+c_roff_skipped_edge                    A reported cell at a range edge
+c_roff_skipped_not_peak,               A reported cell below a neighbour in
+c_doff_skipped_not_peak                that axis
+c_roff_skipped_flat,                   A reported cell at least as large as
+c_doff_skipped_flat                    both neighbours with zero curvature
+c_snr_noise_zero, c_snr_cut_zero,      A record with NOISE_ZERO, CUT_ZERO or
+c_snr_both_zero                        both
+cg_job                                 A DONE job of each estimator, look count
+                                       (1 to 4) and fusion rule (k-of-L or
+                                       pooled), 56 cross bins
+=====================================  ==========================================
+
+The testbench's memory model answers with SLVERR or DECERR only, so EXOKAY,
+which the block treats as an error too, has no cover point.
+
+Coverage
+========
+
+``make coverage`` merges the coverage data of every Verilator run of the
+top-level cases and unit testbenches with ``verilator_coverage`` and writes
+``build/coverage/report.txt``. It reports lines and branches of each unit of
+``rtl/`` and the total, and the count of every cover point. The checkers and
+the testbench are not counted. The target is 90% of lines and 90% of branches
+for each unit and for the total, and the target fails when a figure is below
+it, when a run failed (unless it is a known issue, whose data is then left
+out), when data is missing or when a cover point was never hit.
+
+The figures use what Verilator 5.052 counts with ``--coverage-line``:
+
+* A line is a source line named by a statement-block point or a branch point
+  (the body of an always or initial block, an ``if``, ``else if`` or ``else`` arm,
+  a case item). It counts as hit when every point that names it was hit.
+  Continuous assignments carry no line point, so files of wiring alone
+  (``anm_cfar.v``, ``anm_os_pair_sum.v``) have no figure.
+* A branch is one outcome of an ``if`` (taken, or not taken, also where no
+  ``else`` is written) or of a conditional operator ``?:`` (true or false), in
+  procedural code and in continuous assignments. Case items are counted as
+  lines, not as branches.
+
+Points are summed over the instances of a module, so a line counts as hit when
+any instance ran it. Lines that cannot be reached, such as the default of a
+case that lists every value, are listed in ``dv/coverage/exclusions.txt`` with
+their reasons. The report checks that each listed line still reads as written
+and still has a point, so an exclusion cannot silently drift onto other code.
