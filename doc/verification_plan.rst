@@ -78,7 +78,7 @@ feature of the interface specification. Every case also runs every checker in
    * - Config checks
      - ca_config_error, ca_queue_full
      - test-regs
-     - formal-ctl
+     -
      - c_end_config, c_cfg_* (one per bit)
    * - Integration, rounding and saturation
      - every case, ca_saturating_map, ca_saturated_run
@@ -143,7 +143,7 @@ feature of the interface specification. Every case also runs every checker in
      -
    * - Error capture and unwinding
      - err_slverr_cube
-     - test-axi_rd, test-gather
+     - test-axi_rd
      - formal-ctl
      - c_end_bus, c_err_*
    * - Abort
@@ -158,7 +158,7 @@ feature of the interface specification. Every case also runs every checker in
      - c_end_timeout
    * - Reset in mid-traffic and first access after reset
      - err_reset_mid_traffic, every case from a random start state
-     - test-regs, test-axi_rd, test-os
+     - test-regs, test-axi_rd
      -
      -
    * - Integration rate at 200-cycle latency
