@@ -72,10 +72,11 @@ elab:
 
 TEST_TARGETS := $(UNIT_TESTS) $(MODEL_TESTS) $(TOP_TESTS)
 
-# Verilator runs are file targets, so they are cleared here to run again
+# Generated cases and Verilator runs are file targets, so they are cleared
+# here to run again
 .PHONY: test
 test:
-	@rm -rf $(RESULTS) $(VLT_TOP_RUNS) $(VLT_UNIT_RUNS)
+	@rm -rf $(RESULTS) $(TOP_CASES) $(VLT_TOP_RUNS) $(VLT_UNIT_RUNS)
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory -k $(addprefix $(RESULTS)/,$(addsuffix .status,$(TEST_TARGETS))) || true
 	@$(PYTHON) dv/scripts/summarize.py --targets $(RESULTS) $(TEST_TARGETS)

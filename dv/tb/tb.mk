@@ -9,6 +9,8 @@ TOP_TB_F := dv/tb/tb.f
 TOP_SEED ?= 1
 TOP_CASE_NAMES := $(sort $(basename $(notdir $(wildcard $(TOP_CASE_DIR)/*.json))))
 TOP_GEN := dv/model/gen_case.py
+TOP_CASES := $(BUILD_DIR)/top-cases
+MODEL_DEPS := $(wildcard dv/model/*.py)
 
 TOP_TESTS += test-top
 
@@ -19,22 +21,33 @@ TOP_TESTS += test-top
 test-top: $$(addprefix top-,$$(TOP_CASE_NAMES))
 	@$(PYTHON) dv/scripts/summarize.py --runs $(TOP_OUT) $(TOP_CASE_NAMES)
 
-# $(call top_case,NAME,OUTDIR,SIMULATION): generate the case, run it, record the result
+# Each case is generated once for all of its runs; a generation failure is
+# recorded and fails every run of the case
+$(TOP_CASES)/%/generated: $(TOP_CASE_DIR)/%.json $(MODEL_DEPS)
+	@rm -rf $(@D)
+	@mkdir -p $(@D)/case
+	@if $(PYTHON) $(TOP_GEN) $< $(@D)/case > $(@D)/gen.log 2>&1; \
+	  then echo pass > $@; else echo fail > $@; fi
+
+.PRECIOUS: $(TOP_CASES)/%/generated
+
+# $(call top_case,NAME,OUTDIR,SIMULATION): run a generated case and record the result
 define top_case
 	@rm -rf $(2)
-	@mkdir -p $(2)/case
-	@if $(PYTHON) $(TOP_GEN) $(TOP_CASE_DIR)/$(1).json $(2)/case > $(2)/gen.log 2>&1 && \
-	  $(3) > $(2)/sim.log 2>&1; then echo pass > $(2)/result; else echo fail > $(2)/result; fi
+	@mkdir -p $(2)
+	@cp $(TOP_CASES)/$(1)/gen.log $(2)/gen.log
+	@if grep -qx pass $(TOP_CASES)/$(1)/generated && $(3) > $(2)/sim.log 2>&1; \
+	  then echo pass > $(2)/result; else echo fail > $(2)/result; fi
 	@echo "top $(notdir $(2)): $$(cat $(2)/result)"
 endef
 
 # make top-NAME runs one case from X; make top-NAME-random runs it in the
 # simulator from a random start state, which make test leaves to Verilator
-top-%-random:
-	$(call top_case,$*,$(TOP_OUT)/$*-random,$(call sim_run_random,$(TOP_TB_F),tb_anm_cfar,$(TOP_SEED),+case=$(TOP_OUT)/$*-random/case,anm_cfar))
+top-%-random: $(TOP_CASES)/%/generated
+	$(call top_case,$*,$(TOP_OUT)/$*-random,$(call sim_run_random,$(TOP_TB_F),tb_anm_cfar,$(TOP_SEED),+case=$(TOP_CASES)/$*/case,anm_cfar))
 
-top-%:
-	$(call top_case,$*,$(TOP_OUT)/$*,$(call sim_run,$(TOP_TB_F),tb_anm_cfar,$(TOP_SEED),+case=$(TOP_OUT)/$*/case))
+top-%: $(TOP_CASES)/%/generated
+	$(call top_case,$*,$(TOP_OUT)/$*,$(call sim_run,$(TOP_TB_F),tb_anm_cfar,$(TOP_SEED),+case=$(TOP_CASES)/$*/case))
 
 include dv/tb/verilator.mk
 include dv/tb/release.mk

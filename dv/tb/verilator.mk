@@ -10,7 +10,6 @@ VLT_BUILD_JOBS ?= 2
 # The unit runs take seconds, so their builds skip most C++ optimization
 VLT_UNIT_OPT ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VLT_DEPS := $(wildcard rtl/*.v rtl/*.vh rtl/checkers/*.sv rtl/*.f dv/models/*.v dv/models/*.f)
-MODEL_DEPS := $(wildcard dv/model/*.py)
 
 # $(call vlt_build,FILELIST,TOP,OBJDIR,BINARY,OPTIONS)
 define vlt_build
@@ -37,8 +36,8 @@ $(VLT_TOP_BIN): $(VLT_DEPS) $(TB_DEPS)
 	$(call vlt_build,$(TOP_TB_F),tb_anm_cfar,$(VLT_TOP_DIR)/obj,Vtb_anm_cfar,)
 
 # make build/top-verilator/runs/NAME/result runs one case
-$(VLT_TOP_RUNS)/%/result: $(VLT_TOP_BIN) $(TOP_CASE_DIR)/%.json $(MODEL_DEPS)
-	$(call top_case,$*,$(VLT_TOP_RUNS)/$*,$(VLT_TOP_BIN) +case=$(VLT_TOP_RUNS)/$*/case \
+$(VLT_TOP_RUNS)/%/result: $(VLT_TOP_BIN) $(TOP_CASES)/%/generated
+	$(call top_case,$*,$(VLT_TOP_RUNS)/$*,$(VLT_TOP_BIN) +case=$(TOP_CASES)/$*/case \
 	  +verilator+seed+$(TOP_SEED) $(VLT_RUN_FLAGS) \
 	  +verilator+coverage+file+$(VLT_TOP_RUNS)/$*/coverage.dat)
 
