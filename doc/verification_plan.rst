@@ -228,6 +228,8 @@ c_lm_tie_wrap_row_kept                 A cell in row 0 is kept beside an equal
 c_lm_tie_wrap_row_dropped              A cell in row D-1 is dropped by an
                                        equal, declared neighbour in row 0
 c_lm_single_row_tie                    A tie with D = 1
+c_lm_two_row_tie                       A tie with the other row when D = 2,
+                                       whose rows above and below coincide
 c_lm_off_greater_kept                  With the filter off, a cell is kept
                                        beside a greater neighbour
 c_roff_taken, c_doff_taken             A reported cell gets a range or Doppler

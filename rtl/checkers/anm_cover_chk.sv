@@ -67,6 +67,7 @@ module anm_cover_chk (
   wire [            2:0] job_looks = job_cfg[`ANM_JOB_LOOKS];
   wire                   job_pooled = job_cfg[`ANM_JOB_POOLED];
   wire [`ANM_RECCNT_W-1:0] job_cap = job_cfg[`ANM_JOB_CAP];
+  wire two_rows = (job_cfg[`ANM_JOB_DOPPLER] == 'd2);
   wire done = job_end && (end_status == `ANM_RES_DONE);
   wire config_end = job_end && (end_status == `ANM_RES_CONFIG);
 
@@ -205,6 +206,8 @@ module anm_cover_chk (
       !s1_report);
   c_lm_single_row_tie : cover property (@(posedge clk) disable iff (!rst_n)
       filtered && single_row && (equal != '0));
+  c_lm_two_row_tie : cover property (@(posedge clk) disable iff (!rst_n)
+      filtered && two_rows && ((equal & (ROW_ABOVE | ROW_BELOW)) != '0));
   c_lm_off_greater_kept : cover property (@(posedge clk) disable iff (!rst_n)
       declared && !filter && kept && (greater != '0));
 
