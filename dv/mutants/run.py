@@ -132,7 +132,9 @@ def row_cases():
 def read_order():
     first = {}
     if ORDER.exists():
-        for line in ORDER.read_text().splitlines()[1:]:
+        for line in ORDER.read_text().splitlines():
+            if line.startswith(("#", "id\t")) or not line.strip():
+                continue
             ident, _, names = line.partition("\t")
             first[ident] = names.strip()
     return first
@@ -174,7 +176,8 @@ def main() -> int:
         for ident, killers in found.items():
             if killers is not None:
                 order[ident] = " ".join(killers)
-        lines = ["id\tcases"] + [f"{ident}\t{order[ident]}" for ident in sorted(order)]
+        lines = ["# Written by make mutants-measure: the cases that fail on each row, quickest first",
+                 "id\tcases"] + [f"{ident}\t{order[ident]}" for ident in sorted(order)]
         ORDER.write_text("\n".join(lines) + "\n")
         for ident in sorted(found):
             print(f"{ident}\t{found[ident]}")
