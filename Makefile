@@ -84,7 +84,9 @@ test:
 $(RESULTS)/%.status:
 	@mkdir -p $(RESULTS)
 	@echo "running $*"
-	@if $(MAKE) --no-print-directory $* > $(RESULTS)/$*.log 2>&1; then echo pass > $@; else echo fail > $@; fi
+	@TIMEFORMAT="%R s wall, %U s user, %S s system"; \
+	if ( time $(MAKE) --no-print-directory $* > $(RESULTS)/$*.log 2>&1 ) 2> $(RESULTS)/$*.time; \
+	then echo pass > $@; else echo fail > $@; fi
 
 # Coverage of the Verilator runs of make test, which it runs where they are
 # missing or out of date
