@@ -194,7 +194,8 @@ Cover points
 The cover points are cover properties and one covergroup in the bound checker
 ``rtl/checkers/anm_cover_chk.sv``, which every top-level run carries. Verilator
 counts them with ``--coverage-user``, and ``make coverage`` reads the counts from
-the coverage data. Each one must be hit at least once.
+the coverage data. Each one must be hit at least once, unless it is listed by
+name in ``dv/tests/known_issues.tsv`` with the reason it is not hit yet.
 
 =====================================  ==========================================
 Cover point                            Hit when

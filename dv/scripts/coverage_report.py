@@ -274,7 +274,12 @@ def main() -> int:
     if not covers:
         problems.append(f"no cover points of {COVER_FILE} in the data")
     for key, entry in covers:
-        out.append(f"  {key[4]:<56} {entry['count']:>9}")
+        note = ""
+        if key[4] in issues:
+            note = (f"  known issue: {issues[key[4]]}" if entry["count"] == 0
+                    else "  hit, remove from the known issues")
+        out.append(f"  {key[4]:<56} {entry['count']:>9}{note}")
+    unhit = [key for key in unhit if key[4] not in issues]
     if unhit:
         problems.append(f"{len(unhit)} cover points never hit: " + ", ".join(key[4] for key in unhit))
 
