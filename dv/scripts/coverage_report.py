@@ -129,8 +129,9 @@ def main() -> int:
         result = result_file.read_text().strip() if result_file.exists() else "missing"
         if result == "pass" and (run / "coverage.dat").exists():
             data_files.append(str(run / "coverage.dat"))
-        elif result != "pass" and run.name in issues:
-            left_out.append(f"{run.name} (known issue: {issues[run.name]})")
+        elif result != "pass" and (run.name in issues or f"test-{run.name}-verilator" in issues):
+            reason = issues.get(run.name) or issues[f"test-{run.name}-verilator"]
+            left_out.append(f"{run.name} (known issue: {reason})")
         else:
             problems.append(f"run {run}: result {result}, coverage data "
                             f"{'present' if (run / 'coverage.dat').exists() else 'missing'}")
