@@ -70,7 +70,9 @@ elab:
 # Tests: every test target runs even when an earlier one fails, and the
 # summary line counts them
 
-TEST_TARGETS := $(UNIT_TESTS) $(MODEL_TESTS) $(TOP_TESTS)
+# The top-level targets go first so that the long Verilator build of the
+# top-level testbench starts at once and overlaps the shorter targets
+TEST_TARGETS := $(TOP_TESTS) $(UNIT_TESTS) $(MODEL_TESTS)
 
 # Generated cases and Verilator runs are file targets, so they are cleared
 # here to run again

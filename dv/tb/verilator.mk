@@ -26,7 +26,7 @@ VLT_TOP_BIN := $(VLT_TOP_DIR)/obj/Vtb_anm_cfar
 VLT_TOP_RUNS := $(VLT_TOP_DIR)/runs
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.f)
 
-TOP_TESTS += test-top-random
+TOP_TESTS := test-top-random $(TOP_TESTS)
 
 .PHONY: vlt-top-build test-top-random
 
