@@ -8,7 +8,7 @@ RELEASE_CASE_NAMES := $(sort $(basename $(notdir $(wildcard $(RELEASE_CASE_DIR)/
 .PHONY: test-full-frame $(addprefix release-,$(RELEASE_CASE_NAMES))
 
 test-full-frame: release-dir_full_frame
-	@$(PYTHON) dv/tb/summarize.py $(RELEASE_OUT) dir_full_frame
+	@$(PYTHON) dv/scripts/summarize.py --runs $(RELEASE_OUT) dir_full_frame
 
 $(addprefix release-,$(RELEASE_CASE_NAMES)): release-%:
 	@rm -rf $(RELEASE_OUT)/$*
