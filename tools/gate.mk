@@ -55,5 +55,5 @@ gate:
 	elif [ $$status -eq 124 ]; then echo "time-out after $(GATE_TIMEOUT) s" > $(GATE_OUT)/result; \
 	else echo "fail (exit $$status)" > $(GATE_OUT)/result; fi; \
 	echo "gate $(GATE_NAME) $(GATE_CASE): $$(cat $(GATE_OUT)/result), wall time $$seconds s"
-	@$(PYTHON) dv/tb/summarize.py $(dir $(GATE_OUT)) $(GATE_CASE)
+	@$(PYTHON) dv/scripts/summarize.py --runs $(dir $(GATE_OUT)) $(GATE_CASE)
 	@grep -q "^reset checks: " $(GATE_OUT)/sim.log || { echo "sim.log has no reset check line"; exit 1; }
