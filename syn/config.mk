@@ -1,4 +1,4 @@
-# Layout of one unit, or of the reduced-size top, on ASAP7
+# Layout of every unit, and of the reduced-size top, on ASAP7
 
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
@@ -13,11 +13,8 @@ endif
 export SYNTH_NETLIST_FILES
 export VERILOG_FILES =
 
-ifeq ($(DESIGN_NAME),anm_cfar)
-  export SDC_FILE = $(SYN_DIR)/anm_cfar.sdc
-else
-  export SDC_FILE = $(SYN_DIR)/unit.sdc
-endif
+# One set of constraints for the top and every unit
+export SDC_FILE = $(SYN_DIR)/anm_cfar.sdc
 
 # Signoff at the slow and the fast corner
 export CORNER = WC
@@ -45,3 +42,6 @@ export PLACE_DENSITY ?= 0.60
 # placement, so the floorplan repair leaves it untimed
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(SYN_DIR)/reset_timed.tcl
+
+# Slack of each corner and the unrouted count, read by the layout report
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
