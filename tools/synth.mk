@@ -1,7 +1,6 @@
 # Synthesis and layout commands, included by the Makefile after tools.mk
 
 SYNTH ?= gatesyn
-PNR_EXE ?= $(shell command -v laypnr)
 
 SYNTH_DIR := $(BUILD_DIR)/synth
 PNR_DIR := $(BUILD_DIR)/pnr
@@ -10,12 +9,11 @@ SYNTH_THREADS ?= $(shell nproc)
 SYNTH_PERIOD_PS := 3125
 SYNTH_UNITS := anm_regs anm_ctl anm_axi_rd anm_axi_wr anm_integ anm_rowbuf \
                anm_winsum anm_os anm_decide anm_peak anm_gather
-PNR_STAGE ?= finish
 
 # Reduced-size top for layout
 SYNTH_SMALL_PARAMS := MAX_RANGE=64 MAX_DOPPLER=16
 
-SYNTH_TARGETS := synth synth-unit synth-small synth-units pnr-unit
+SYNTH_TARGETS := synth synth-unit synth-small synth-units
 
 # Yosys and ABC hang under a long TMPDIR, and the layout flow runs both
 $(SYNTH_TARGETS): export TMPDIR := /tmp
@@ -33,7 +31,7 @@ synth:
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "give UNIT=anm_name"; exit 1; }
-	$(call synth_run,$(UNIT),syn/unit.sdc,$(SYNTH_DIR)/$(UNIT),)
+	$(call synth_run,$(UNIT),syn/anm_cfar.sdc,$(SYNTH_DIR)/$(UNIT),)
 
 synth-small:
 	$(call synth_run,anm_cfar,syn/anm_cfar.sdc,$(SYNTH_DIR)/anm_cfar_small,$(SYNTH_SMALL_PARAMS))
@@ -47,20 +45,3 @@ synth-units:
 
 synth-report:
 	$(PYTHON) tools/synth_report.py --period $(SYNTH_PERIOD_PS) $(sort $(wildcard $(SYNTH_DIR)/anm_*))
-
-# Layout of a synthesized unit, or of the reduced-size top with UNIT=anm_cfar_small
-pnr_top = $(patsubst %_small,%,$(UNIT))
-
-pnr-unit:
-	@test -n "$(UNIT)" || { echo "give UNIT=anm_name"; exit 1; }
-	@test -f $(SYNTH_DIR)/$(UNIT)/$(pnr_top).v || { echo "no netlist: run synthesis of $(UNIT) first"; exit 1; }
-	@test -x "$(PNR_EXE)" || { echo "router not found"; exit 1; }
-	mkdir -p $(PNR_DIR)/$(UNIT)
-	$(MAKE) -C $(PNR_DIR)/$(UNIT) -f $(FLOW_HOME)/Makefile \
-		DESIGN_CONFIG=$(abspath syn/config.mk) \
-		WORK_HOME=$(abspath $(PNR_DIR)/$(UNIT)) \
-		DESIGN_NAME=$(pnr_top) \
-		DESIGN_NICKNAME=$(UNIT) \
-		SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(UNIT)/$(pnr_top).v) \
-		OPENROAD_EXE=$(PNR_EXE) \
-		$(PNR_STAGE)

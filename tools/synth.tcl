@@ -6,6 +6,7 @@ set sdc ""
 set out ""
 set threads 1
 set reset rst_n
+set stages ""
 set params {}
 foreach word $argv {
   set split [string first = $word]
@@ -20,6 +21,7 @@ foreach word $argv {
     sdc -
     out -
     threads -
+    stages -
     reset {
       set $key $value
     }
@@ -108,7 +110,13 @@ foreach param $params {
 read_rtl {*}$read_args {*}$sources
 
 read_sdc $sdc
-synthesize
+
+# Inner stages guide the equivalence check of the netlist
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # Reports
 file mkdir $out
