@@ -11,6 +11,7 @@ RESULTS := $(BUILD_DIR)/results
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include tools/gate.mk
 
 RTL_F := rtl/anm_cfar.f
@@ -40,6 +41,7 @@ help:
 	@echo "make coverage  line, branch and cover-point figures of the test runs"
 	@echo "make elab      synthesis read of the whole design (latches, loops, drivers)"
 	@echo "make formal    SymbiYosys proofs"
+	@echo "make pnr       layout and equivalence of every unit"
 	@echo "make mutants   planted-fault runs"
 	@echo "make ci        what CI runs, with a summary of the steps"
 
