@@ -34,9 +34,8 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@command -v laypnr >/dev/null || { echo "laypnr not found"; exit 1; }
 	@command -v $(EQCHECK) >/dev/null || { echo "$(EQCHECK) not found"; exit 1; }
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-flow-,$(PNR_UNITS)); \
-	flows=$$?; \
+	@start=$$(date +%s); flows=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-flow-,$(PNR_UNITS)) || flows=$$?; \
 	echo "layout of $(words $(PNR_UNITS)) units: $$(( $$(date +%s) - start )) s wall"; \
 	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) && test $$flows -eq 0
 
@@ -76,8 +75,8 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	# Routed netlist against the RTL
 	cp $(pnr_unit_dir)/flow/results/asap7/$*/base/6_final.v $(pnr_unit_dir)/eq/in/routed.v
 	$(call pnr_eq_job,$*) > $(pnr_unit_dir)/eq/job.yaml
-	cd $(pnr_unit_dir)/eq && { $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; \
-		echo "exit $$?" > result; }; cat result; grep -q '^exit 0$$' result
+	cd $(pnr_unit_dir)/eq && { status=0; $(EQCHECK) --config job.yaml > eqcheck.out 2>&1 || status=$$?; \
+		echo "exit $$status" > result; }; cat result; grep -q '^exit 0$$' result
 
 # $(call pnr_eq_job,TOP): registers are matched by the stages, the reference's
 # x may be any value (none is reported for the units), and resets are
