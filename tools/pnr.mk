@@ -78,9 +78,10 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	cd $(pnr_unit_dir)/eq && { status=0; $(EQCHECK) --config job.yaml > eqcheck.out 2>&1 || status=$$?; \
 		echo "exit $$status" > result; }; cat result; grep -q '^exit 0$$' result
 
-# $(call pnr_eq_job,TOP): registers are matched by the stages, the reference's
-# x may be any value (none is reported for the units), and resets are
-# synchronous, so mode replace compares from power-up
+# $(call pnr_eq_job,TOP): registers are matched by the stages, and resets are
+# synchronous, so mode replace compares from power-up. Under golden_x: free the
+# netlist must agree whatever value an x of the reference takes, which is the
+# stricter choice for the few x constants that ref.findings lists.
 pnr_eq_job = printf '%s\n' \
 	"input_paths:" \
 	"  - ['in/ref.v', 'in/ref.v.boxes']" \
