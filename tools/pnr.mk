@@ -29,7 +29,8 @@ $(addprefix pnr-flow-,$(PNR_UNITS)) pnr: export TMPDIR := /tmp
 .PHONY: pnr pnr-report $(addprefix pnr-flow-,$(PNR_UNITS))
 
 # Two units at a time on three cores each. A unit that fails leaves the others
-# running, and the report then fails on its missing or failed results.
+# running, and the report then fails on its missing or failed results. The
+# release checks end with the full-size synthesis and the gate-level run.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@command -v laypnr >/dev/null || { echo "laypnr not found"; exit 1; }
@@ -38,6 +39,9 @@ pnr:
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-flow-,$(PNR_UNITS)) || flows=$$?; \
 	echo "layout of $(words $(PNR_UNITS)) units: $$(( $$(date +%s) - start )) s wall"; \
 	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) && test $$flows -eq 0
+	# The whole design synthesized afresh, then its netlist in the gate-level run
+	$(MAKE) --no-print-directory synth
+	$(MAKE) --no-print-directory gate
 
 pnr-report:
 	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
