@@ -46,7 +46,9 @@ module anm_rowbuf_chk #(
     input logic                      step_fire,
     input logic                      lead_read,
     input logic                      col_read,
-    input logic [`ANM_DOPPLER_W-1:0] scan_row_reg
+    input logic [`ANM_DOPPLER_W-1:0] scan_row_reg,
+    input logic [`ANM_DOPPLER_W-1:0] last_row_reg,
+    input logic [               3:0] job_half
 );
 
   logic flush_seen_reg;
@@ -132,18 +134,31 @@ module anm_rowbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(fill_slot_reg))
   else $error("rowbuf fill slot pointer not one-hot");
 
-  // Independent owner record: every window slot of a scan step still holds
-  // the fill index that the window expects there
-  logic [FILL_W-1:0] owner_reg[SLOTS];
+  // Independent owner record: the fill index that each slot last took a
+  // write from. The functions below take every value as an argument, so
+  // the assertions see sampled values only.
+  logic [SLOTS*FILL_W-1:0] owner_reg;
+  logic [SLOTS-1:0] owned_reg;
+  wire [SLOTS-1:0] slot_write = fill_port_active && write_phase_reg ? fill_slot_reg : '0;
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (fill_port_active && write_phase_reg && fill_slot_reg[s]) owner_reg[s] <= fill_index_reg;
+      if (!rst_n || job_clear) begin
+        owned_reg[s] <= 1'b0;
+      end else if (slot_write[s]) begin
+        owned_reg[s] <= 1'b1;
+        owner_reg[s*FILL_W+:FILL_W] <= fill_index_reg;
+      end
     end
   end
 
+  // Every window slot of a scan step still holds the fill index that the
+  // window expects there
   function automatic logic window_owned(input logic [`ANM_DOPPLER_W-1:0] row,
                                         input logic [SLOTS-1:0] window,
-                                        input logic [SLOTS-1:0] base);
+                                        input logic [SLOTS-1:0] base,
+                                        input logic [SLOTS-1:0] owned,
+                                        input logic [SLOTS*FILL_W-1:0] owner);
     int base_slot;
     int offset;
     base_slot = 0;
@@ -151,15 +166,57 @@ module anm_rowbuf_chk #(
     window_owned = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
       offset = (s - base_slot + SLOTS) % SLOTS;
-      if (window[s] && owner_reg[s] != FILL_W'(row + offset)) window_owned = 1'b0;
+      if (window[s] && (!owned[s] || owner[s*FILL_W+:FILL_W] != FILL_W'(row + offset))) begin
+        window_owned = 1'b0;
+      end
     end
   endfunction
 
   a_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n) step_fire |-> window_owned(
-      scan_row_reg, window_rot_reg, base_rot_reg
+      scan_row_reg, window_rot_reg, base_rot_reg, owned_reg, owner_reg
   ))
   else $error("rowbuf window slot overwritten before its last scan");
+
+  // A fill index stays in use until the scan of its own row has ended, and
+  // no other index may write its slot before then
+  function automatic logic reuse_safe(input logic [SLOTS-1:0] written,
+                                      input logic [SLOTS-1:0] owned,
+                                      input logic [SLOTS*FILL_W-1:0] owner,
+                                      input logic [FILL_W-1:0] index,
+                                      input logic [`ANM_DOPPLER_W-1:0] row, input logic done);
+    logic [FILL_W-1:0] old;
+    reuse_safe = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      old = owner[s*FILL_W+:FILL_W];
+      if (written[s] && owned[s] && old != index && !done &&
+          {{(`ANM_DOPPLER_W + 1 - FILL_W) {1'b0}}, old} >= {1'b0, row}) begin
+        reuse_safe = 1'b0;
+      end
+    end
+  endfunction
+
+  a_reuse_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_write != '0 |-> reuse_safe(
+      slot_write, owned_reg, owner_reg, fill_index_reg, scan_row_reg, scan_done
+  ))
+  else $error("rowbuf fill wrote a slot whose row is still in use");
+
+  // A step waits for fill index row+2W and stays within the frame
+  logic [FILL_W-1:0] window_span_reg;
+  always_ff @(posedge clk) begin
+    if (job_clear) window_span_reg <= FILL_W'({(job_half == 4'd0) ? 4'd1 : job_half, 1'b0});
+  end
+
+  a_step_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      step_fire |-> {1'b0, fill_index_reg} > {1'b0, FILL_W'(scan_row_reg)} + {1'b0, window_span_reg})
+  else $error("rowbuf step before its window is filled");
+
+  a_step_row :
+  assert property (@(posedge clk) disable iff (!rst_n) step_fire |-> scan_row_reg <= last_row_reg)
+  else $error("rowbuf step past the last row");
 
   // Flow
   a_step_room :
@@ -168,8 +225,8 @@ module anm_rowbuf_chk #(
 
   a_end_free :
   assert property (@(posedge clk) disable iff (!rst_n || job_clear)
-      scan_done && fill_index_reg == fill_total_reg |-> slots_free)
-  else $error("rowbuf slots still held at job end");
+      scan_done |-> slots_free && fill_index_reg == fill_total_reg)
+  else $error("rowbuf slots still held or fill short at frame end");
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !sc_valid && !write_phase_reg)

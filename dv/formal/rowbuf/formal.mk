@@ -1,11 +1,12 @@
-# Row buffer slot ownership proof and its reach check
+# Row buffer slot ownership proof, unbounded by k-induction, and its reach runs
 
 FORMAL_JOBS += formal-rowbuf
 
 ROWBUF_FORMAL_DIR := $(BUILD_DIR)/formal/rowbuf
 
+# sby exits non-zero unless every task ends as expected. The + lets its tasks
+# share make's job slots.
 .PHONY: formal-rowbuf
 formal-rowbuf:
 	@mkdir -p $(ROWBUF_FORMAL_DIR)
-	TMPDIR=/tmp sby -f -d $(ROWBUF_FORMAL_DIR)/prove dv/formal/rowbuf/rowbuf.sby prove
-	TMPDIR=/tmp sby -f -d $(ROWBUF_FORMAL_DIR)/reach dv/formal/rowbuf/rowbuf.sby reach
+	+TMPDIR=/tmp sby -f --prefix $(ROWBUF_FORMAL_DIR)/rowbuf dv/formal/rowbuf/rowbuf.sby prove reach_frame reach_restart

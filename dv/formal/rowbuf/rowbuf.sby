@@ -1,28 +1,40 @@
-# Row buffer slot ownership at four slots on a four-row frame that reuses
-# two slots. The check is bounded at 44 cycles with every det_room pattern.
-# The reach task shows the frame finishing with all slots free inside the
-# bound, so the bound holds the slot reuse.
+# Row buffer slot ownership at 8 slots with any legal job of 1 to 4 looks,
+# R up to 16, D up to 12, Tr up to 4, Gr up to 2 and W = max(Td+Gd, 1) up
+# to 3, cleared and restarted at any time, unwinding at any time, and free
+# det_room and source handshakes. prove: k-induction of depth 4, unbounded.
+# The reach tasks expect their goal to fail within 100 cycles: a frame at
+# W = 3 that reuses slots and ends with all slots free, and the same after
+# a job cleared mid-frame.
 
 [tasks]
 prove
-reach
+reach_frame
+reach_restart
 
 [options]
-prove: mode bmc
-prove: depth 44
-reach: mode cover
-reach: depth 44
+prove: mode prove
+prove: depth 4
+reach_frame: mode bmc
+reach_frame: depth 100
+reach_frame: expect fail
+reach_restart: mode bmc
+reach_restart: depth 100
+reach_restart: expect fail
+timeout 600
 
 [engines]
-prove: abc bmc3
-reach: smtbmc yices
+prove: smtbmc yices
+reach_frame: abc bmc3
+reach_restart: abc bmc3
 
 [script]
-read_slang -I rtl anm_ram_sp_abstract.v rtl/anm_rowbuf.v anm_rowbuf_formal.sv --top anm_rowbuf_formal
+prove: read_slang -I rtl anm_ram_sp_empty.v rtl/anm_rowbuf.v anm_rowbuf_formal.sv --top anm_rowbuf_formal -G REACH=0
+reach_frame: read_slang -I rtl anm_ram_sp_empty.v rtl/anm_rowbuf.v anm_rowbuf_formal.sv --top anm_rowbuf_formal -G REACH=1
+reach_restart: read_slang -I rtl anm_ram_sp_empty.v rtl/anm_rowbuf.v anm_rowbuf_formal.sv --top anm_rowbuf_formal -G REACH=2
 prep -top anm_rowbuf_formal
 
 [files]
 rtl/anm_defs.vh rtl/anm_defs.vh
 rtl/anm_rowbuf.v rtl/anm_rowbuf.v
-anm_ram_sp_abstract.v dv/formal/rowbuf/anm_ram_sp_abstract.v
+anm_ram_sp_empty.v dv/formal/rowbuf/anm_ram_sp_empty.v
 anm_rowbuf_formal.sv dv/formal/rowbuf/anm_rowbuf_formal.sv
