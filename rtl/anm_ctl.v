@@ -10,8 +10,11 @@
 `include "anm_defs.vh"
 
 module anm_ctl #(
-    parameter MAX_RANGE   = `ANM_MAX_RANGE,
-    parameter MAX_DOPPLER = `ANM_MAX_DOPPLER
+    parameter MAX_RANGE    = `ANM_MAX_RANGE,
+    parameter MAX_DOPPLER  = `ANM_MAX_DOPPLER,
+    // Copy lengths, shortened only by the job-end proof
+    parameter TROW_ENTRIES = `ANM_TROW_ENTRIES,
+    parameter POOL_ENTRIES = `ANM_POOL_ENTRIES
 ) (
     input wire clk,
     input wire rst_n,
@@ -77,8 +80,8 @@ module anm_ctl #(
   localparam COPY_W = 9;
   localparam INIT_STEPS = ROW_W + 1;
   localparam [`ANM_BEATS_W-1:0] CELL_BEATS = `ANM_CELL_BEATS;
-  localparam [COPY_W-1:0] ROW_LAST = `ANM_TROW_ENTRIES - 1;
-  localparam [31:0] POOL_ENTRIES_WORD = `ANM_POOL_ENTRIES - 1;
+  localparam [COPY_W-1:0] ROW_LAST = TROW_ENTRIES - 1;
+  localparam [31:0] POOL_ENTRIES_WORD = POOL_ENTRIES - 1;
   localparam [COPY_W-1:0] POOL_LAST = POOL_ENTRIES_WORD[COPY_W-1:0];
   localparam [KP_W-1:0] KP_LAST = 2 * `ANM_MAX_TR;
   localparam [31:0] MAX_RANGE_WORD = MAX_RANGE;
