@@ -2,7 +2,10 @@
 
 `include "anm_defs.vh"
 
-module anm_ctl_bound_chk (
+module anm_ctl_bound_chk #(
+    parameter int TROW_ENTRIES = `ANM_TROW_ENTRIES,
+    parameter int POOL_ENTRIES = `ANM_POOL_ENTRIES
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic [`ANM_JOB_W-1:0] job_cfg,
@@ -16,6 +19,9 @@ module anm_ctl_bound_chk (
     input logic                  job_end,
     input logic [`ANM_RES_W-1:0] end_status,
     input logic                  rd0_cmd_valid,
+    input logic                  rd0_cmd_ready,
+    input logic [`ANM_RTAG_W-1:0] rd0_cmd_tag,
+    input logic                  map_row_ack,
     input logic                  rd_idle,
     input logic                  wr_idle,
     input logic                  int_idle,
@@ -169,9 +175,153 @@ module anm_ctl_bound_chk (
       job_open && job_bad && job_end |-> end_status != `ANM_RES_DONE)
   else $error("job that fails its config check ended DONE");
 
+  // DONE bound. The proof bounds a job that nothing stops by
+  //   4 + Tcopy + (C+1)(Ncube + 2WL) + (A+1) L min(2W, D) + E + 3
+  // cycles, where C, A and E are the longest command wait, the longest gap
+  // between map row acks while one is owed, and the frame drain after the
+  // last read-back command. Here we measure C, A and E in the run and check
+  // the same bound at every DONE end.
+  localparam int KP_ENTRIES = 2 * `ANM_MAX_TR + 1;
+
+  logic [31:0] age;
+  logic [31:0] cmd_wait;
+  logic [31:0] cmd_wait_max;
+  logic [31:0] acks_owed;
+  logic [31:0] ack_gap;
+  logic [31:0] ack_gap_max;
+  logic [31:0] readbacks;
+  logic [31:0] last_readback_age;
+
+  wire cmd_fire = rd0_cmd_valid && rd0_cmd_ready;
+  wire cmd_mapbk = rd0_cmd_tag[`ANM_RTAG_SINK] == `ANM_SINK_MAPBK;
+  wire [2:0] job_looks = job_cfg[`ANM_JOB_LOOKS];
+  wire [4:0] half_sum = {1'b0, job_cfg[`ANM_JOB_TD]} + {3'd0, job_cfg[`ANM_JOB_GD]};
+  wire [31:0] window_rows = (half_sum == 5'd0) ? 32'd1 : 32'(half_sum);
+  wire last_look_readback = cmd_fire && cmd_mapbk &&
+      ({1'b0, rd0_cmd_tag[`ANM_RTAG_LOOK]} == job_looks - 3'd1);
+
+  // The age is 1 in the cycle after job_start, as in the proof
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      age <= 32'd1;
+      cmd_wait <= '0;
+      cmd_wait_max <= '0;
+      acks_owed <= '0;
+      ack_gap <= '0;
+      ack_gap_max <= '0;
+      readbacks <= '0;
+      last_readback_age <= '0;
+    end else if (job_open) begin
+      age <= age + 1'b1;
+
+      cmd_wait <= (rd0_cmd_valid && !rd0_cmd_ready) ? cmd_wait + 1'b1 : '0;
+      if (rd0_cmd_valid && !rd0_cmd_ready && cmd_wait + 1'b1 > cmd_wait_max) begin
+        cmd_wait_max <= cmd_wait + 1'b1;
+      end
+
+      acks_owed <= acks_owed + 32'(cmd_fire && !cmd_mapbk && rd0_cmd_tag[`ANM_RTAG_ROW_END]) -
+          32'(map_row_ack);
+      ack_gap <= (acks_owed != '0 && !map_row_ack) ? ack_gap + 1'b1 : '0;
+      if (acks_owed != '0 && !map_row_ack && ack_gap + 1'b1 > ack_gap_max) begin
+        ack_gap_max <= ack_gap + 1'b1;
+      end
+
+      if (last_look_readback) begin
+        readbacks <= readbacks + 1'b1;
+        last_readback_age <= age;
+      end
+    end
+  end
+
+  function automatic logic [31:0] done_bound(input logic [`ANM_JOB_W-1:0] cfg,
+                                             input logic [31:0] rows, input logic [31:0] wait_max,
+                                             input logic [31:0] gap_max,
+                                             input logic [31:0] drain);
+    logic [31:0] looks;
+    logic [31:0] range_cells;
+    logic [31:0] doppler;
+    logic [31:0] copy;
+    logic [31:0] row_commands;
+    logic [31:0] ack_rows;
+    looks = 32'(cfg[`ANM_JOB_LOOKS]);
+    range_cells = 32'(cfg[`ANM_JOB_RANGE]);
+    doppler = 32'(cfg[`ANM_JOB_DOPPLER]);
+    copy = 32'(TROW_ENTRIES + 3) + (cfg[`ANM_JOB_POOLED] ? 32'(POOL_ENTRIES) : 32'd0);
+    if (copy < 32'(KP_ENTRIES + 1)) copy = 32'(KP_ENTRIES + 1);
+    row_commands = '0;
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      if (32'(l) < looks) begin
+        row_commands += (cfg[`ANM_JOB_RSTRIDE_LSB(l)+:`ANM_STRIDE_W] == `ANM_CELL_BYTES) ?
+            32'd1 : range_cells;
+      end
+    end
+    ack_rows = (2 * rows < doppler) ? 2 * rows : doppler;
+    done_bound = 32'd4 + copy + (wait_max + 1) * (row_commands * doppler + 2 * rows * looks) +
+        (gap_max + 1) * looks * ack_rows + drain + 32'd3;
+  endfunction
+
+  wire done_end = job_end && end_status == `ANM_RES_DONE;
+  wire [31:0] frame_drain = (age > last_readback_age + 32'd1) ? age - last_readback_age - 32'd2 : '0;
+
+  a_ack_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) map_row_ack |-> job_open && acks_owed != '0)
+  else $error("map row ack with no map row owed");
+
+  a_done_readbacks :
+  assert property (@(posedge clk) disable iff (!rst_n) done_end |-> readbacks == 2 * window_rows)
+  else $error("DONE job ended with the read-back short");
+
+  a_done_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_end |-> age <= done_bound(
+      job_cfg, window_rows, cmd_wait_max, ack_gap_max, frame_drain
+  ))
+  else $error("DONE job ended past its bound");
+
+  // Watchdog, abort and bus error bounds: B + drain + 3 from the start, and
+  // drain + 3 from the first abort or error, with the drain measured here as
+  // the unwind cycles until every unit is idle (at least 4, as in the proof)
+  logic [31:0] stop_at;
+  logic [31:0] unwind_at;
+  logic [31:0] drain;
+  logic first_stop_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      stop_at <= '0;
+      unwind_at <= '0;
+      drain <= 32'd4;
+      first_stop_seen <= 1'b0;
+    end else begin
+      if (stop_event && !first_stop_seen) begin
+        first_stop_seen <= 1'b1;
+        stop_at <= age;
+      end
+      if (unwind && unwind_age == '0) unwind_at <= age;
+      if (unwind && !all_idle && age - unwind_at + 1'b1 > drain) drain <= age - unwind_at + 1'b1;
+    end
+  end
+
+  logic [31:0] budget_used;
+  always_ff @(posedge clk) if (job_start) budget_used <= watchdog_budget;
+
+  a_timeout_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end && end_status == `ANM_RES_TIMEOUT |-> {1'b0, age} <= {1'b0, budget_used} + drain + 3)
+  else $error("TIMEOUT job ended past its bound");
+
+  a_stop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end && (end_status == `ANM_RES_ABORTED || end_status == `ANM_RES_BUS) |->
+        first_stop_seen && age <= stop_at + drain + 3)
+  else $error("ABORTED or BUS job ended past its bound");
+
 endmodule
 
-bind anm_ctl anm_ctl_bound_chk u_ctl_bound_chk (
+bind anm_ctl anm_ctl_bound_chk #(
+    .TROW_ENTRIES(TROW_ENTRIES),
+    .POOL_ENTRIES(POOL_ENTRIES)
+) u_ctl_bound_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .job_cfg        (job_cfg),
@@ -185,6 +335,9 @@ bind anm_ctl anm_ctl_bound_chk u_ctl_bound_chk (
     .job_end        (job_end),
     .end_status     (end_status),
     .rd0_cmd_valid  (rd0_cmd_valid),
+    .rd0_cmd_ready  (rd0_cmd_ready),
+    .rd0_cmd_tag    (rd0_cmd_tag),
+    .map_row_ack    (map_row_ack),
     .rd_idle        (rd_idle),
     .wr_idle        (wr_idle),
     .int_idle       (int_idle),

@@ -48,6 +48,12 @@ module anm_ctl_formal #(
   localparam int MAX_DOPPLER = 3;
   localparam int LOOKS = `ANM_MAX_LOOKS;
 
+  // Table copy lengths of the proof build: a threshold row of 32 entries and
+  // a pooled region of 64, so both outlast the 65 k' entries when pooled
+  localparam int TROW_ENTRIES = 32;
+  localparam int POOL_ENTRIES = 64;
+  localparam int KP_ENTRIES = 2 * `ANM_MAX_TR + 1;
+
   // Environment latencies in cycles
   localparam int D_AXI = 4;
   localparam int CMD_WAIT = 2;
@@ -166,8 +172,10 @@ module anm_ctl_formal #(
   wire [`ANM_RTAG_W-1:0] rd0_cmd_tag;
 
   anm_ctl #(
-      .MAX_RANGE  (MAX_RANGE),
-      .MAX_DOPPLER(MAX_DOPPLER)
+      .MAX_RANGE   (MAX_RANGE),
+      .MAX_DOPPLER (MAX_DOPPLER),
+      .TROW_ENTRIES(TROW_ENTRIES),
+      .POOL_ENTRIES(POOL_ENTRIES)
   ) u_ctl (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -217,6 +225,8 @@ module anm_ctl_formal #(
   // with the design's own, so the induction can tie the two bit for bit.
   logic job_open_reg;
   logic [2:0] job_age_reg;
+  logic [15:0] age_reg;
+  logic [31:0] budget_reg;
   logic budget_set_reg;
   logic [31:0] watch_reg;
   logic [3:0] overrun_reg;
@@ -232,6 +242,7 @@ module anm_ctl_formal #(
     if (!rst_n) begin
       job_open_reg <= 1'b0;
       job_age_reg <= '0;
+      age_reg <= '0;
       budget_set_reg <= 1'b0;
       watch_reg <= '0;
       overrun_reg <= '0;
@@ -250,6 +261,13 @@ module anm_ctl_formal #(
         job_age_reg <= 3'd1;
       end else if (job_open_reg && job_age_reg != 3'd7) begin
         job_age_reg <= job_age_reg + 1'b1;
+      end
+
+      if (job_start) begin
+        age_reg <= 16'd1;
+        budget_reg <= budget_in;
+      end else if (job_open_reg && age_reg != 16'hFFFF) begin
+        age_reg <= age_reg + 1'b1;
       end
 
       // watch_reg reaches zero B cycles after the first cycle of the job
@@ -333,7 +351,9 @@ module anm_ctl_formal #(
   wire [1:0] cmd_look = rd0_cmd_tag[`ANM_RTAG_LOOK];
   wire cube_row_issued = cmd_fire && !cmd_mapbk && cmd_row_end;
   wire last_look_readback = cmd_fire && cmd_mapbk && ({1'b0, cmd_look} == looks_reg - 3'd1);
-  wire commands_done = (readback_rows_reg == 3'd2);
+  wire [4:0] half_sum = {1'b0, td_reg} + {3'd0, gd_reg};
+  wire [4:0] window_rows = (half_sum == 5'd0) ? 5'd1 : half_sum;
+  wire commands_done = ({2'd0, readback_rows_reg} == {window_rows[3:0], 1'b0});
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_start) begin
@@ -394,9 +414,51 @@ module anm_ctl_formal #(
 
   wire config_end = job_end && (end_status == `ANM_RES_CONFIG);
 
+  // Bound of a job that nothing stops, from the job fields and the latencies
+  // above: the start, the longer of the table copy and the k' table, every
+  // read command, the map row acks that the read-back waits for, and the
+  // frame drain. Narrow widths keep the sums cheap for the solver.
+  localparam int BOUND_W = 12;
+
+  logic [BOUND_W-1:0] copy_cycles;
+  logic [BOUND_W-1:0] row_commands;
+  logic [BOUND_W-1:0] commands;
+  logic [BOUND_W-1:0] ack_rows;
+  logic [BOUND_W-1:0] done_bound;
+
+  always_comb begin
+    copy_cycles = BOUND_W'(TROW_ENTRIES + 3) + (pooled_reg ? BOUND_W'(POOL_ENTRIES) : '0);
+    if (copy_cycles < BOUND_W'(KP_ENTRIES + 1)) copy_cycles = BOUND_W'(KP_ENTRIES + 1);
+    row_commands = '0;
+    for (int l = 0; l < LOOKS; l++) begin
+      if (3'(l) < looks_reg) begin
+        row_commands = row_commands + ((stride_reg[2*l+:2] == 2'd0) ? BOUND_W'(1) : BOUND_W'(range_reg));
+      end
+    end
+    commands = row_commands * BOUND_W'(doppler_reg) +
+        BOUND_W'({window_rows, 1'b0}) * BOUND_W'(looks_reg);
+    ack_rows = (BOUND_W'({window_rows, 1'b0}) < BOUND_W'(doppler_reg)) ?
+        BOUND_W'({window_rows, 1'b0}) : BOUND_W'(doppler_reg);
+    done_bound = BOUND_W'(4) + copy_cycles + BOUND_W'(CMD_WAIT + 1) * commands +
+        BOUND_W'(ACK_WAIT + 1) * BOUND_W'(looks_reg) * ack_rows + BOUND_W'(DONE_WAIT + 3);
+  end
+
+  wire budget_late = !budget_set_reg || budget_reg >= 32'(done_bound);
+
+  // A job over the proof size fails its config check and ends at age 3
+  wire sized_job = (looks_reg <= 3'(LOOKS)) && (range_reg <= 10'(MAX_RANGE)) &&
+      (doppler_reg <= 9'(MAX_DOPPLER)) && (window_rows <= 5'(`ANM_MAX_TD + `ANM_MAX_GD));
+
   // Properties
   always_comb begin
     if (rst_n && REACH == 0) begin
+      // 0. A job that no abort, bus error or watchdog stops ends in its bound
+      if (PROGRESS != 0) begin
+        p_done_bound :
+        assert (!job_open_reg || !sized_job || stop_seen_reg || !budget_late ||
+                age_reg <= 16'(done_bound));
+      end
+
       // 1. With a budget, the job ends within the budget and the drain
       p_watchdog_bound :
       assert (!job_open_reg || !budget_set_reg || overrun_reg <= 4'(WATCHDOG_DRAIN));
@@ -499,22 +561,205 @@ module anm_ctl_formal #(
     end
   end
 
-  // Reach goals, run as BMC tasks that expect a failure: a frame that
-  // completes, and a timeout after the first read command
-  generate
-    if (REACH == 1) begin : g_reach_done
-      always_comb begin
-        if (rst_n) begin
-          r_done : assert (!(job_end && end_status == `ANM_RES_DONE));
-        end
+  // Strengthening of the DONE bound (PROGRESS = 1). In the copy the age is
+  // tied to the copy counters, which run one entry a cycle. In the run we
+  // bound the cycles still to come by a ranking that drops by at least one
+  // every cycle: (C+1) per read command not yet issued plus what is left of
+  // the one waiting, (A+1) per map row ack the read-back still needs less
+  // the ack wait so far, and the frame drain.
+  localparam [1:0] P_CUBE = 2'd0;
+  localparam [1:0] P_MAPBK = 2'd1;
+  localparam [1:0] P_DONE = 2'd2;
+
+  wire [1:0] gen_phase = u_ctl.gen_phase_reg;
+  wire [1:0] gen_look = u_ctl.gen_look_reg;
+  wire [BOUND_W-1:0] gen_fill = BOUND_W'(u_ctl.gen_fill_reg);
+  wire [BOUND_W-1:0] gen_cell = BOUND_W'(u_ctl.gen_cell_reg);
+  wire [BOUND_W-1:0] table_entries = BOUND_W'(TROW_ENTRIES) +
+      (pooled_reg ? BOUND_W'(POOL_ENTRIES) : '0);
+  wire [BOUND_W-1:0] look_count = BOUND_W'(looks_reg);
+  wire [BOUND_W-1:0] readback_rows = BOUND_W'({window_rows, 1'b0});
+  wire [BOUND_W-1:0] ack_goal = look_count * ack_rows;
+  wire [BOUND_W-1:0] ack_count = BOUND_W'(u_ctl.ack_count_reg);
+  wire [BOUND_W-1:0] acks_owed = BOUND_W'(acks_owed_reg);
+  wire cmd_cube = !cmd_mapbk;
+
+  logic [3:0] packed_looks;
+  logic [BOUND_W-1:0] looks_before;
+  logic [BOUND_W-1:0] this_look;
+
+  always_comb begin
+    looks_before = '0;
+    this_look = '0;
+    for (int l = 0; l < LOOKS; l++) begin
+      packed_looks[l] = (stride_reg[2*l+:2] == 2'd0);
+      if (2'(l) < gen_look) looks_before += packed_looks[l] ? BOUND_W'(1) : BOUND_W'(range_reg);
+      if (2'(l) == gen_look) this_look = packed_looks[l] ? BOUND_W'(1) : BOUND_W'(range_reg);
+    end
+  end
+
+  // Commands issued so far and look rows issued so far, from the generator
+  logic [BOUND_W-1:0] issued;
+  logic [BOUND_W-1:0] rows_issued;
+  wire [BOUND_W-1:0] cube_total = row_commands * BOUND_W'(doppler_reg);
+  wire [BOUND_W-1:0] row_total = look_count * BOUND_W'(doppler_reg);
+
+  always_comb begin
+    case (gen_phase)
+      P_CUBE: begin
+        issued = gen_fill * row_commands + looks_before + gen_cell;
+        rows_issued = gen_fill * look_count + BOUND_W'(gen_look);
       end
-    end else if (REACH == 2) begin : g_reach_timeout
+      P_MAPBK: begin
+        issued = cube_total + gen_fill * look_count + BOUND_W'(gen_look);
+        rows_issued = row_total;
+      end
+      default: begin
+        issued = commands;
+        rows_issued = row_total;
+      end
+    endcase
+  end
+
+  wire pending_row_end = rd0_cmd_valid && cmd_cube && cmd_row_end;
+  wire pending_last_readback = rd0_cmd_valid && cmd_mapbk && ({1'b0, cmd_look} == looks_reg - 3'd1);
+  wire [BOUND_W-1:0] acks_missing = (ack_goal > ack_count) ? ack_goal - ack_count : '0;
+
+  logic [BOUND_W-1:0] command_rank;
+  logic [BOUND_W-1:0] ack_rank;
+  logic [BOUND_W-1:0] drain_rank;
+
+  always_comb begin
+    command_rank = BOUND_W'(CMD_WAIT + 1) * (commands - issued);
+    if (rd0_cmd_valid) command_rank += BOUND_W'(CMD_WAIT + 1) - BOUND_W'(cmd_wait_reg);
+    else if (issued != commands) command_rank += BOUND_W'(1);
+    ack_rank = '0;
+    if (acks_missing != '0) begin
+      ack_rank = BOUND_W'(ACK_WAIT + 1) * acks_missing;
+      if (acks_owed == '0) ack_rank += BOUND_W'(1);
+      else ack_rank -= BOUND_W'(ack_wait_reg);
+    end
+    drain_rank = BOUND_W'(DONE_WAIT + 1);
+    if (commands_done) begin
+      drain_rank -= (done_wait_reg > 4'(DONE_WAIT)) ? BOUND_W'(DONE_WAIT) : BOUND_W'(done_wait_reg);
+    end
+  end
+
+  wire [15:0] age = age_reg;
+  wire run_bound = sized_job && !stop_seen_reg && budget_late && cause_none && cfg_clean;
+
+  generate
+    if (PROGRESS != 0) begin : g_done_strengthen
       always_comb begin
-        if (rst_n) begin
-          r_timeout : assert (!(job_end && end_status == `ANM_RES_TIMEOUT && command_seen_reg));
+        if (rst_n && REACH == 0 && job_open_reg && sized_job) begin
+          // Job values held by the sequencer
+          if (state != S_LOAD) begin
+            assert (u_ctl.pooled_reg == pooled_reg && u_ctl.looks_reg == looks_reg);
+            assert (u_ctl.packed_reg == packed_looks);
+            assert (u_ctl.last_look_reg == 2'(looks_reg - 3'd1));
+            assert (u_ctl.last_cell_reg == range_reg - 10'd1);
+            assert (u_ctl.last_row_reg == doppler_reg - 9'd1);
+            assert (BOUND_W'(u_ctl.readback_last_reg) == readback_rows - 1'b1);
+            assert (looks_reg == '0 || BOUND_W'(u_ctl.ack_total_reg) == row_total);
+          end
+          assert (age != '0);
+          assert (!budget_set_reg || age > 16'(done_bound) ||
+                  {16'd0, age_reg} + watch_reg == budget_reg + 32'd1 ||
+                  (watch_reg == '0 && {16'd0, age_reg} > budget_reg));
+          assert (!live || cfg_clean || state == S_LOAD || state == S_CHECK);
+          assert (state == S_LOAD || u_ctl.cfg_err_reg == u_ctl.check);
+          assert (stop_seen_reg || !budget_late || age > 16'(done_bound) || cause_none);
+
+          if (run_bound) begin
+            // Copy
+            if (state == S_COPY) begin
+              assert (gen_phase == P_CUBE && gen_look == '0 && gen_fill == '0 && gen_cell == '0);
+              assert (u_ctl.ack_count_reg == '0 && acks_owed_reg == '0 && !rd0_cmd_valid);
+              assert (readback_rows_reg == '0 && done_wait_reg == '0 && cmd_wait_reg == '0);
+              assert (BOUND_W'(u_ctl.ack_need_reg) == look_count);
+              assert (!u_ctl.kp_active_reg || (u_ctl.kp_n_reg <= 7'(KP_ENTRIES - 1) &&
+                      age == BOUND_W'(3) + BOUND_W'(u_ctl.kp_n_reg)));
+              assert (u_ctl.kp_active_reg || !u_ctl.kp_wr_en_reg ||
+                      age == BOUND_W'(3 + KP_ENTRIES));
+              assert (u_ctl.kp_active_reg || u_ctl.kp_wr_en_reg || age > BOUND_W'(3 + KP_ENTRIES));
+              assert (!u_ctl.init_active_reg || (u_ctl.init_step_reg <= 4'd9 &&
+                      age == BOUND_W'(3) + BOUND_W'(u_ctl.init_step_reg)));
+              assert (u_ctl.init_active_reg || age > BOUND_W'(12));
+              assert (!u_ctl.copy_issue_reg || (!u_ctl.copy_pooled_reg || pooled_reg));
+              assert (!u_ctl.copy_issue_reg ||
+                      (u_ctl.copy_pooled_reg ? u_ctl.copy_index_reg <= 9'(POOL_ENTRIES - 1) :
+                                               u_ctl.copy_index_reg <= 9'(TROW_ENTRIES - 1)));
+              assert (!u_ctl.copy_issue_reg ||
+                      age == BOUND_W'(3) + BOUND_W'(u_ctl.copy_index_reg) +
+                             (u_ctl.copy_pooled_reg ? BOUND_W'(TROW_ENTRIES) : '0));
+              assert (u_ctl.copy_issue_reg || !u_ctl.pipe_valid_reg ||
+                      age == BOUND_W'(3) + table_entries);
+              assert (u_ctl.pipe_valid_reg || !u_ctl.sh_wr_en_reg ||
+                      age == BOUND_W'(4) + table_entries);
+              assert (!u_ctl.table_busy_reg || !copy_idle || age == BOUND_W'(5) + table_entries);
+              assert (u_ctl.table_busy_reg || age > BOUND_W'(5) + table_entries);
+              assert (u_ctl.table_busy_reg || copy_idle);
+              assert (age <= BOUND_W'(3) + copy_cycles);
+            end
+
+            // Run
+            if (state == S_RUN) begin
+              assert (gen_phase != 2'd3);
+              assert ({1'b0, gen_look} < looks_reg && gen_cell < this_look);
+              assert (gen_phase != P_CUBE || gen_fill < BOUND_W'(doppler_reg));
+              assert (gen_phase != P_MAPBK || (gen_fill < readback_rows && gen_cell == '0));
+              assert (gen_phase != P_DONE || (gen_look == '0 && gen_cell == '0));
+              assert (gen_phase == P_DONE || u_ctl.ack_need_reg <= 11'(ack_goal));
+              assert (gen_phase != P_CUBE || BOUND_W'(u_ctl.ack_need_reg) == look_count);
+              assert (gen_phase != P_MAPBK || BOUND_W'(u_ctl.ack_need_reg) ==
+                      look_count * ((gen_fill + 1'b1 < BOUND_W'(doppler_reg)) ?
+                                    gen_fill + 1'b1 : BOUND_W'(doppler_reg)));
+              assert (issued <= commands && (issued != '0 || !rd0_cmd_valid));
+              assert (acks_owed + ack_count == rows_issued - BOUND_W'(pending_row_end));
+              assert (acks_owed_reg < 7'd64 && ack_wait_reg <= 4'(ACK_WAIT));
+              assert (acks_owed != '0 || ack_wait_reg == '0);
+              assert (rd0_cmd_valid || cmd_wait_reg == '0);
+              assert (cmd_wait_reg <= 4'(CMD_WAIT));
+              assert (!rd0_cmd_valid || gen_phase != P_CUBE ||
+                      (cmd_cube && cmd_row_end == (gen_cell == '0)));
+              assert (!rd0_cmd_valid || gen_phase != P_MAPBK ||
+                      ((gen_fill == '0 && gen_look == '0) ? (cmd_cube && cmd_row_end) :
+                       (cmd_mapbk && cmd_look == ((gen_look == '0) ? 2'(looks_reg - 3'd1) :
+                                                                    gen_look - 2'd1))));
+              assert (!rd0_cmd_valid || gen_phase != P_DONE || pending_last_readback);
+              assert (BOUND_W'(readback_rows_reg) ==
+                      ((gen_phase == P_CUBE) ? '0 :
+                       (gen_phase == P_MAPBK) ? gen_fill - BOUND_W'(pending_last_readback) :
+                       readback_rows - BOUND_W'(pending_last_readback)));
+              assert (commands_done || done_wait_reg == '0);
+              assert (age + command_rank + ack_rank + drain_rank <= done_bound);
+            end
+          end
         end
       end
     end
   endgenerate
+
+  // Reach goals, run as BMC tasks that expect a failure: a frame that
+  // completes, a config error, and a timeout, an abort and a bus error each
+  // after the first read command
+  wire reach_config = job_end && end_status == `ANM_RES_CONFIG;
+  wire reach_done = job_end && end_status == `ANM_RES_DONE;
+  wire reach_timeout = job_end && end_status == `ANM_RES_TIMEOUT && command_seen_reg;
+  wire reach_abort = job_end && end_status == `ANM_RES_ABORTED && command_seen_reg;
+  wire reach_bus = job_end && end_status == `ANM_RES_BUS && command_seen_reg;
+
+  always_comb begin
+    if (rst_n) begin
+      case (REACH)
+        1: r_done : assert (!reach_done);
+        2: r_timeout : assert (!reach_timeout);
+        3: r_config : assert (!reach_config);
+        4: r_abort : assert (!reach_abort);
+        5: r_bus : assert (!reach_bus);
+        default: ;
+      endcase
+    end
+  end
 
 endmodule

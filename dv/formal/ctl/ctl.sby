@@ -1,33 +1,45 @@
-# Job end bounds of the sequencer at MAX_RANGE 4 and MAX_DOPPLER 3, any
-# 32-bit watchdog budget and a peer drain of 4 cycles. The prove task is
-# unbounded (k-induction of depth 4). The reach tasks expect their goal to
-# fail within 160 cycles: a frame that completes, and a timeout after the
-# first read command, both past the 131-cycle table copy.
+# Job end bounds of the sequencer at MAX_RANGE 4 and MAX_DOPPLER 3, with the
+# table copy cut to a 32-entry row and a 64-entry pooled region, any 32-bit
+# watchdog budget, a drain of 4 cycles, and read commands taken within 2
+# cycles, map row acks within 4 and the frame drained within 4 on the normal
+# path. prove: the watchdog, abort, bus error and config error bounds,
+# k-induction of depth 4. bound_done: the DONE bound, k-induction of depth 3.
+# Both are unbounded. The reach tasks expect their goal to fail within 120
+# cycles: a completed frame, a config error, and a timeout, an abort and a
+# bus error each after the first read command.
 
 [tasks]
 prove
-reach_done
-reach_timeout
+bound_done
+reach_done reach
+reach_config reach
+reach_timeout reach
+reach_abort reach
+reach_bus reach
 
 [options]
 prove: mode prove
 prove: depth 4
-reach_done: mode bmc
-reach_done: depth 160
-reach_done: expect fail
-reach_timeout: mode bmc
-reach_timeout: depth 160
-reach_timeout: expect fail
+bound_done: mode prove
+bound_done: depth 3
+reach: mode bmc
+reach: depth 120
+reach: expect fail
+timeout 600
 
 [engines]
 prove: smtbmc yices
-reach_done: abc bmc3
-reach_timeout: abc bmc3
+bound_done: smtbmc bitwuzla
+reach: abc bmc3
 
 [script]
 prove: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=0
+bound_done: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=1 -G REACH=0
 reach_done: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=1 -G REACH=1
 reach_timeout: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=2
+reach_config: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=3
+reach_abort: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=4
+reach_bus: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=5
 prep -top anm_ctl_formal
 
 [files]

@@ -1,11 +1,12 @@
-# Job end proof of the sequencer, unbounded by k-induction, and its reach runs
+# Job end proofs of the sequencer, unbounded by k-induction, and their reach runs
 
 FORMAL_JOBS += formal-ctl
 
 CTL_FORMAL_DIR := $(BUILD_DIR)/formal/ctl
 
-# sby exits non-zero unless every task ends as expected
+# sby exits non-zero unless every task ends as expected. The + lets its tasks
+# share make's job slots.
 .PHONY: formal-ctl
 formal-ctl:
 	@mkdir -p $(CTL_FORMAL_DIR)
-	TMPDIR=/tmp sby -f --prefix $(CTL_FORMAL_DIR)/ctl dv/formal/ctl/ctl.sby prove reach_done reach_timeout
+	+TMPDIR=/tmp sby -f --prefix $(CTL_FORMAL_DIR)/ctl dv/formal/ctl/ctl.sby prove bound_done reach_done reach_config reach_timeout reach_abort reach_bus
