@@ -808,6 +808,62 @@ together with the peer recovers it. Given a peer that answers each transaction
 within a bounded latency, a job ends within its watchdog budget plus the
 time to drain what is outstanding.
 
+Job-end bound
+-------------
+
+Every job ends within a bound set by its fields, its watchdog budget B and the
+response times around it. We count cycles from the cycle in which the job
+starts (``STATUS.BUSY`` is set from the next cycle) to the cycle in which it
+ends.
+
+==========  ==================================================================
+Status      Latest end
+==========  ==================================================================
+CONFIG      Cycle 3, always exactly
+ABORTED     Cycle t + Δ + 3, where t is the cycle of the ``CTRL.ABORT`` write
+BUS         Cycle t + Δ + 3, where t is the cycle of the error response
+TIMEOUT     Cycle B + Δ + 3
+DONE        Cycle T\ :sub:`done`, given below
+==========  ==================================================================
+
+Δ is the drain time, the cycles from the start of unwinding until every AXI
+transaction of the job has completed and the units have stopped, and never less
+than 4. It grows with the peer's read and write latency and with the beats
+still to be moved.
+
+A job that nothing stops ends DONE by cycle
+
+  T\ :sub:`done` = 4 + T\ :sub:`copy` + (C+1)(N\ :sub:`cube` + 2WL) +
+  (A+1) L min(2W, D) + E + 3
+
+with these terms:
+
+* T\ :sub:`copy` = max(N\ :sub:`table` + 3, 66) is the start-up copy. N\ :sub:`table`
+  is 128 threshold entries, or 640 with POOLED, and the 65-entry k' table takes
+  66 cycles alongside.
+* N\ :sub:`cube` = D (n\ :sub:`0` + ... + n\ :sub:`L-1`) counts the cube read runs,
+  where n\ :sub:`l` is 1 for a look with RSTRIDE = 768 and R otherwise. 2WL
+  counts the read-back runs.
+* C is the longest time a read run waits before the read path takes it. The
+  read path takes a run once it has buffer space, so C grows with the cube
+  data still in flight.
+* A is the longest gap between two map row write responses while one is still
+  owed. The read-back waits for the first L min(2W, D) of them.
+* E is the time from the acceptance of the last read-back run until the scan,
+  the gather and every AXI transaction of the job have finished.
+
+With B >= T\ :sub:`done` the watchdog never fires before the frame completes.
+With a smaller budget the job may end TIMEOUT instead, within B + Δ + 3.
+
+As an example, take two packed looks, R = 4, D = 3, W = 1 and no pooling, with
+C = 2, A = 4 and E = 4. Then T\ :sub:`copy` = 131, N\ :sub:`cube` = 6, the read
+runs take 3 x 10 = 30 cycles and the acks 5 x 2 x 2 = 20, so the job ends DONE
+by cycle 4 + 131 + 30 + 20 + 4 + 3 = 192. With B = 1,000,000 and Δ = 500 a
+stalled job of any size ends TIMEOUT by cycle 1,000,503.
+
+``make formal`` proves these bounds for the sequencer at R <= 4 and D <= 3 with
+C = 2, A = 4, E = 4 and Δ = 4, with the copy lengths cut to 32 and 64 entries.
+
 Queue halt and abort
 --------------------
 
