@@ -108,6 +108,7 @@ coverage: $$(addsuffix /result,$$(COVERAGE_RUNS))
 
 .PHONY: formal
 formal: $(FORMAL_JOBS)
+	@test -n "$(FORMAL_JOBS)" || { echo "no proofs found"; exit 1; }
 
 # CI steps in order, each to the end; a step listed in the known issues does
 # not fail the summary

@@ -11,6 +11,7 @@ prove: mode prove
 prove: depth 3
 reach: mode cover
 reach: depth 20
+timeout 600
 
 [engines]
 smtbmc bitwuzla

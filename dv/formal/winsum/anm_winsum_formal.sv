@@ -2,7 +2,10 @@
 
 `include "anm_defs.vh"
 
-module anm_winsum_formal (
+module anm_winsum_formal #(
+    // REACH = 1 swaps the properties for a reach goal
+    parameter int REACH = 0
+) (
     input logic       clk,
     input logic       step_in,
     input logic [1:0] lead_data,
@@ -172,7 +175,7 @@ module anm_winsum_formal (
   end
 
   always_ff @(posedge clk) begin
-    if (checked_reg) begin
+    if (checked_reg && REACH == 0) begin
       assert (u == want_u_reg);
       assert (v == want_v_reg);
       assert (uc == want_uc_reg);
@@ -182,6 +185,16 @@ module anm_winsum_formal (
       assert (ncu == want_ncu_reg);
       assert (ncv == want_ncv_reg);
       assert (cut == want_cut_reg);
+    end
+  end
+
+  // Reach goal, run as a bounded check that expects to fail: a step of a
+  // widest-window row of 8 cells with both arms full and a censored cell
+  always_ff @(posedge clk) begin
+    if (REACH == 1) begin
+      r_row : assert (!(checked_reg && tr == 2'(MAX_TR) && gr == 2'(MAX_GR) &&
+                        range_size == 4'(MAX_R) && nu == CNT_W'(MAX_TR) &&
+                        nv == CNT_W'(MAX_TR) && ncu != nu && u != '0));
     end
   end
 

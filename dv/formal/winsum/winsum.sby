@@ -1,19 +1,26 @@
-# Running sums of one look at Tr <= 2, Gr <= 1, R <= 8 and 2-bit cells
+# Running sums of one look at Tr <= 2, Gr <= 1, R <= 8 and 2-bit cells.
+# prove: abc pdr, unbounded. reach: expects its goal to fail within 30
+# cycles, a step of a row of 8 cells at Tr = 2 and Gr = 1 with both arms
+# full and a censored cell.
+
 [tasks]
-bmc
 prove
+reach
 
 [options]
-bmc: mode bmc
-bmc: depth 30
 prove: mode prove
+reach: mode bmc
+reach: depth 30
+reach: expect fail
+timeout 600
 
 [engines]
-bmc: abc bmc3
 prove: abc pdr
+reach: abc bmc3
 
 [script]
-read_slang -I . --top anm_winsum_formal anm_winsum_delay.v anm_winsum_look.v anm_winsum_formal.sv
+prove: read_slang -I . --top anm_winsum_formal anm_winsum_delay.v anm_winsum_look.v anm_winsum_formal.sv -G REACH=0
+reach: read_slang -I . --top anm_winsum_formal anm_winsum_delay.v anm_winsum_look.v anm_winsum_formal.sv -G REACH=1
 prep -top anm_winsum_formal
 
 [files]
