@@ -214,6 +214,15 @@ module anm_rowbuf_chk #(
       step_fire |-> {1'b0, fill_index_reg} > {1'b0, FILL_W'(scan_row_reg)} + {1'b0, window_span_reg})
   else $error("rowbuf step before its window is filled");
 
+  a_cut_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) step_fire |-> (cut_rot_reg & ~window_rot_reg) == '0)
+  else $error("rowbuf CUT slot outside the window");
+
+  a_done_row :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      scan_done |-> {1'b0, scan_row_reg} == {1'b0, last_row_reg} + 1'b1)
+  else $error("rowbuf scan done before the last row");
+
   a_step_row :
   assert property (@(posedge clk) disable iff (!rst_n) step_fire |-> scan_row_reg <= last_row_reg)
   else $error("rowbuf step past the last row");

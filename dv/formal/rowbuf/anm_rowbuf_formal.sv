@@ -366,7 +366,7 @@ module anm_rowbuf_formal #(
       restarted_reg <= 1'b0;
       reused_reg    <= 1'b0;
     end else begin
-      if (job_clear && job_reg && !scan_done && row_reg != '0) restarted_reg <= 1'b1;
+      if (job_clear && job_reg && !scan_done && owned_reg != '0) restarted_reg <= 1'b1;
       if (job_clear) begin
         reused_reg <= 1'b0;
       end else if ((slot_write & owned_reg) != '0 && fill_index >= FILL_W'(SLOTS)) begin
@@ -377,10 +377,15 @@ module anm_rowbuf_formal #(
 
   wire frame_free = job_reg && scan_done && slots_free && reused_reg;
 
-  // Reach runs keep the sources and the detector ready, so the goal is found
-  // at the least depth
+  // Reach runs fix one job of the widest window (W = 3 over 7 rows of 3
+  // cells, Tr = 1, Gr = 0, one look) and keep the sources and the detector
+  // ready, which keeps the search short
   always_comb begin
-    if (REACH != 0) assume (det_room_in && fill_valid_in && mapbk_valid_in && !unwind_in);
+    if (REACH != 0) begin
+      assume (det_room_in && fill_valid_in && mapbk_valid_in && !unwind_in);
+      assume (looks_in == 3'd1 && range_in == 10'd3 && doppler_in == 9'd7);
+      assume (tr_in == 6'd1 && gr_in == 3'd0 && td_in == 4'd2 && gd_in == 2'd1);
+    end
   end
 
   generate

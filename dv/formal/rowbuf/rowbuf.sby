@@ -2,9 +2,9 @@
 # R up to 16, D up to 12, Tr up to 4, Gr up to 2 and W = max(Td+Gd, 1) up
 # to 3, cleared and restarted at any time, unwinding at any time, and free
 # det_room and source handshakes. prove: k-induction of depth 4, unbounded.
-# The reach tasks expect their goal to fail within 100 cycles: a frame at
-# W = 3 that reuses slots and ends with all slots free, and the same after
-# a job cleared mid-frame.
+# The reach tasks fix a job of W = 3, D = 7, R = 3 and one look and expect
+# their goal to fail within 100 cycles: the frame reuses slots and ends with
+# all slots free, and the same after a job cleared mid-frame.
 
 [tasks]
 prove
