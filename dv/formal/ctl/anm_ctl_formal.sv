@@ -420,6 +420,15 @@ module anm_ctl_formal #(
   // frame drain. Narrow widths keep the sums cheap for the solver.
   localparam int BOUND_W = 12;
 
+  // Narrow product, to keep the multipliers small for the solver. Every
+  // factor fits: R and the commands of a row are at most 16, D at most 3
+  // and L at most 4.
+  function automatic logic [BOUND_W-1:0] times(input logic [4:0] a, input logic [4:0] b);
+    logic [9:0] product;
+    product = a * b;
+    times = BOUND_W'(product);
+  endfunction
+
   logic [BOUND_W-1:0] copy_cycles;
   logic [BOUND_W-1:0] row_commands;
   logic [BOUND_W-1:0] commands;
@@ -435,12 +444,12 @@ module anm_ctl_formal #(
         row_commands = row_commands + ((stride_reg[2*l+:2] == 2'd0) ? BOUND_W'(1) : BOUND_W'(range_reg));
       end
     end
-    commands = row_commands * BOUND_W'(doppler_reg) +
-        BOUND_W'({window_rows, 1'b0}) * BOUND_W'(looks_reg);
+    commands = times(row_commands[4:0], doppler_reg[4:0]) +
+        times({window_rows[3:0], 1'b0}, {2'd0, looks_reg});
     ack_rows = (BOUND_W'({window_rows, 1'b0}) < BOUND_W'(doppler_reg)) ?
         BOUND_W'({window_rows, 1'b0}) : BOUND_W'(doppler_reg);
     done_bound = BOUND_W'(4) + copy_cycles + BOUND_W'(CMD_WAIT + 1) * commands +
-        BOUND_W'(ACK_WAIT + 1) * BOUND_W'(looks_reg) * ack_rows + BOUND_W'(DONE_WAIT + 3);
+        BOUND_W'(ACK_WAIT + 1) * times({2'd0, looks_reg}, ack_rows[4:0]) + BOUND_W'(DONE_WAIT + 3);
   end
 
   wire budget_late = !budget_set_reg || budget_reg >= 32'(done_bound);
@@ -579,7 +588,7 @@ module anm_ctl_formal #(
       (pooled_reg ? BOUND_W'(POOL_ENTRIES) : '0);
   wire [BOUND_W-1:0] look_count = BOUND_W'(looks_reg);
   wire [BOUND_W-1:0] readback_rows = BOUND_W'({window_rows, 1'b0});
-  wire [BOUND_W-1:0] ack_goal = look_count * ack_rows;
+  wire [BOUND_W-1:0] ack_goal = times(look_count[4:0], ack_rows[4:0]);
   wire [BOUND_W-1:0] ack_count = BOUND_W'(u_ctl.ack_count_reg);
   wire [BOUND_W-1:0] acks_owed = BOUND_W'(acks_owed_reg);
   wire cmd_cube = !cmd_mapbk;
@@ -601,17 +610,17 @@ module anm_ctl_formal #(
   // Commands issued so far and look rows issued so far, from the generator
   logic [BOUND_W-1:0] issued;
   logic [BOUND_W-1:0] rows_issued;
-  wire [BOUND_W-1:0] cube_total = row_commands * BOUND_W'(doppler_reg);
-  wire [BOUND_W-1:0] row_total = look_count * BOUND_W'(doppler_reg);
+  wire [BOUND_W-1:0] cube_total = times(row_commands[4:0], doppler_reg[4:0]);
+  wire [BOUND_W-1:0] row_total = times(look_count[4:0], doppler_reg[4:0]);
 
   always_comb begin
     case (gen_phase)
       P_CUBE: begin
-        issued = gen_fill * row_commands + looks_before + gen_cell;
-        rows_issued = gen_fill * look_count + BOUND_W'(gen_look);
+        issued = times(gen_fill[4:0], row_commands[4:0]) + looks_before + gen_cell;
+        rows_issued = times(gen_fill[4:0], look_count[4:0]) + BOUND_W'(gen_look);
       end
       P_MAPBK: begin
-        issued = cube_total + gen_fill * look_count + BOUND_W'(gen_look);
+        issued = cube_total + times(gen_fill[4:0], look_count[4:0]) + BOUND_W'(gen_look);
         rows_issued = row_total;
       end
       default: begin
@@ -712,8 +721,8 @@ module anm_ctl_formal #(
               assert (gen_phase == P_DONE || u_ctl.ack_need_reg <= 11'(ack_goal));
               assert (gen_phase != P_CUBE || BOUND_W'(u_ctl.ack_need_reg) == look_count);
               assert (gen_phase != P_MAPBK || BOUND_W'(u_ctl.ack_need_reg) ==
-                      look_count * ((gen_fill + 1'b1 < BOUND_W'(doppler_reg)) ?
-                                    gen_fill + 1'b1 : BOUND_W'(doppler_reg)));
+                      times(look_count[4:0], (gen_fill + 1'b1 < BOUND_W'(doppler_reg)) ?
+                                                      gen_fill[4:0] + 5'd1 : doppler_reg[4:0]));
               assert (issued <= commands && (issued != '0 || !rd0_cmd_valid));
               assert (acks_owed + ack_count == rows_issued - BOUND_W'(pending_row_end));
               assert (acks_owed_reg < 7'd64 && ack_wait_reg <= 4'(ACK_WAIT));
