@@ -14,6 +14,8 @@ module anm_axi_rd #(
     parameter MAX_OUTSTANDING = `ANM_MAX_OUTSTANDING,
     parameter RD0_RUNS        = 16,
     parameter RD1_RUNS        = 4,
+    parameter CELL_BEATS      = `ANM_CELL_BEATS,
+    parameter BURST_BEATS     = `ANM_BURST_BEATS,
     parameter DATA_W          = `ANM_DATA_W
 ) (
     input  wire                    clk,
@@ -75,7 +77,6 @@ module anm_axi_rd #(
 );
 
   localparam LEN_W = 5;
-  localparam SINGLE_MAX = `ANM_CELL_BEATS;
   localparam ADDR_COUNT_W = $clog2(MAX_OUTSTANDING + 1);
   localparam [31:0] MAX_WORD = MAX_OUTSTANDING;
   localparam [`ANM_OUTS_W-1:0] OUTS_LIMIT = MAX_WORD[`ANM_OUTS_W-1:0];
@@ -121,8 +122,8 @@ module anm_axi_rd #(
   assign rd1_cmd_ready = live_reg && !job_clear && (unwind || (s1_cmd_ready && p1_run_ready));
 
   anm_axi_split #(
-      .SINGLE_MAX(SINGLE_MAX),
-      .MAX_BEATS (`ANM_BURST_BEATS),
+      .SINGLE_MAX(CELL_BEATS),
+      .MAX_BEATS (BURST_BEATS),
       .LEN_W     (LEN_W)
   ) u_split0 (
       .clk        (clk),
@@ -140,8 +141,8 @@ module anm_axi_rd #(
   );
 
   anm_axi_split #(
-      .SINGLE_MAX(SINGLE_MAX),
-      .MAX_BEATS (`ANM_BURST_BEATS),
+      .SINGLE_MAX(CELL_BEATS),
+      .MAX_BEATS (BURST_BEATS),
       .LEN_W     (LEN_W)
   ) u_split1 (
       .clk        (clk),

@@ -1,21 +1,22 @@
-# Read master with pools of 4 and 2 beats, 4 bursts outstanding, runs of up
-# to 4 and 2 beats and one-bit data. The check is bounded at 15 cycles from
-# reset. The reach task shows a page-crossing run, the burst limit and both
-# clients delivering together inside that bound, and a tracked beat that
-# arrives behind two earlier beats of its client.
-
 [tasks]
+bmc
 prove
+induct
 reach
 
 [options]
-prove: mode bmc
-prove: depth 15
+bmc: mode bmc
+bmc: depth 20
+prove: mode prove
+induct: mode prove
+induct: depth 2
 reach: mode cover
-reach: depth 15
+reach: depth 30
 
 [engines]
-prove: smtbmc bitwuzla
+bmc: abc bmc3
+prove: abc pdr
+induct: smtbmc yices
 reach: smtbmc yices
 
 [script]
