@@ -271,7 +271,8 @@ module anm_axi_rd #(
   reg  [`ANM_ADDR_W-1:0] err_addr_reg;
   reg                    err_source_reg;
 
-  wire                   r_bad = r_fire && m_axi_rresp[1];
+  // EXOKAY counts as an error because we never ask for exclusive access
+  wire                   r_bad = r_fire && (m_axi_rresp != `ANM_RESP_OKAY);
   wire                   r_report0 = r_bad && r_id0 && !err_seen0_reg && addr0_valid;
   wire                   r_report1 = r_bad && r_id1 && !err_seen1_reg && addr1_valid;
 
@@ -291,10 +292,10 @@ module anm_axi_rd #(
     end else begin
       err_valid_reg <= r_report0 || r_report1;
       if (r_fire && r_id0) begin
-        err_seen0_reg <= !m_axi_rlast && (err_seen0_reg || m_axi_rresp[1]);
+        err_seen0_reg <= !m_axi_rlast && (err_seen0_reg || r_bad);
       end
       if (r_fire && r_id1) begin
-        err_seen1_reg <= !m_axi_rlast && (err_seen1_reg || m_axi_rresp[1]);
+        err_seen1_reg <= !m_axi_rlast && (err_seen1_reg || r_bad);
       end
     end
   end
