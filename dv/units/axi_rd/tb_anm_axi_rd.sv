@@ -15,6 +15,8 @@ module tb_anm_axi_rd;
   localparam logic [39:0] SlvErrHi = 40'h00_5000_0fff;
   localparam logic [39:0] DecErrLo = 40'h00_6000_1000;
   localparam logic [39:0] DecErrHi = 40'h00_6000_17ff;
+  localparam logic [39:0] ExOkayLo = 40'h00_7000_0000;
+  localparam logic [39:0] ExOkayHi = 40'h00_7000_0fff;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -144,6 +146,7 @@ module tb_anm_axi_rd;
   function automatic logic [1:0] beat_resp(logic [39:0] addr);
     if (addr >= SlvErrLo && addr <= SlvErrHi) return `ANM_RESP_SLVERR;
     if (addr >= DecErrLo && addr <= DecErrHi) return `ANM_RESP_DECERR;
+    if (addr >= ExOkayLo && addr <= ExOkayHi) return `ANM_RESP_EXOKAY;
     return `ANM_RESP_OKAY;
   endfunction
 
@@ -236,6 +239,7 @@ module tb_anm_axi_rd;
   longint last_r = -1;
   longint r_log[$];
   int errors_seen = 0;
+  int exokay_seen = 0;
   int id_switches = 0;
   int last_pick = 0;
 
@@ -394,7 +398,9 @@ module tb_anm_axi_rd;
           check(0, $sformatf("ARID %0d", id));
         end else begin
           if (ar_expect[id].size() == 0) begin
-            check(0, $sformatf("unexpected AR id %0d at %h", id, araddr));
+            // The AR on offer when unwinding began still goes out after its
+            // expectation was dropped
+            check(unwind, $sformatf("unexpected AR id %0d at %h", id, araddr));
           end else begin
             e = ar_expect[id].pop_front();
             check(e.addr == araddr && e.beats == beats, $sformatf(
@@ -406,7 +412,7 @@ module tb_anm_axi_rd;
           // First bad beat of the burst
           for (int i = 0; i < beats; i++) begin
             resp = beat_resp(araddr + 40'(i * BeatBytes));
-            if (resp[1] && !first_bad) begin
+            if (resp != `ANM_RESP_OKAY && !first_bad) begin
               first_bad = 1'b1;
               err_expect.push_back('{addr: araddr, resp: resp, source: id[0]});
             end
@@ -488,6 +494,7 @@ module tb_anm_axi_rd;
         if (found >= 0) begin
           err_expect.delete(found);
           errors_seen++;
+          if (err_resp == `ANM_RESP_EXOKAY) exokay_seen++;
         end
       end
     end
@@ -499,6 +506,7 @@ module tb_anm_axi_rd;
     int roll = $urandom_range(0, 99);
     if (roll < 8) base = SlvErrLo - 40'h800;
     else if (roll < 14) base = DecErrLo - 40'h400;
+    else if (roll < 20) base = ExOkayLo - 40'h800;
     else if (roll < 24) base = 40'h12_3400_0000 + 40'($urandom_range(0, 63)) * 40'h1000;
     else base = 40'h00_1000_0000 + 40'($urandom_range(0, 255)) * 40'h1000;
     // Offsets near the page end make many runs cross 4 KB
@@ -591,6 +599,7 @@ module tb_anm_axi_rd;
     run_traffic = 1;
     wait_drained("random traffic", 400000);
     check(errors_seen > 0, "random traffic met SLVERR and DECERR windows");
+    check(exokay_seen > 0, "random traffic met the EXOKAY window");
     check(id_switches > 0, "random traffic interleaved the two IDs within a burst");
     $display("MARK %0d error reports, %0d ID switches within a burst", errors_seen, id_switches);
 
