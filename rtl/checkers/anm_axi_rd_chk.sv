@@ -3,7 +3,10 @@
 `include "anm_defs.vh"
 
 module anm_axi_rd_chk #(
-    parameter int MAX_OUTSTANDING = `ANM_MAX_OUTSTANDING
+    parameter int MAX_OUTSTANDING = `ANM_MAX_OUTSTANDING,
+    parameter int RD0_POOL_BEATS  = `ANM_RD0_POOL_BEATS,
+    parameter int RD1_POOL_BEATS  = `ANM_RD1_POOL_BEATS,
+    parameter int CELL_BEATS      = `ANM_CELL_BEATS
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -45,15 +48,21 @@ module anm_axi_rd_chk #(
     input logic                    m_axi_rready,
     input logic [   `ANM_ID_W-1:0] m_axi_rid,
     input logic [ `ANM_DATA_W-1:0] m_axi_rdata,
+    input logic [             1:0] m_axi_rresp,
     input logic                    m_axi_rlast,
     input logic                    err_valid,
     input logic [             1:0] err_resp,
+    input logic [ `ANM_ADDR_W-1:0] err_addr,
+    input logic                    err_source,
     input logic [ `ANM_OUTS_W-1:0] outstanding,
     input logic                    idle
 );
 
   localparam int PageBytes = `ANM_PAGE_BYTES;
   localparam int BeatBytes = `ANM_DATA_W / 8;
+  // Each pool also holds up to four beats in its output queue
+  localparam int Store0 = RD0_POOL_BEATS + 4;
+  localparam int Store1 = RD1_POOL_BEATS + 4;
 
   // Handshakes. Commands may be withdrawn and client outputs stop at once on
   // unwind, so their rules hold only outside it.
@@ -140,7 +149,7 @@ module anm_axi_rd_chk #(
 
   a_ar_page :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
-      ar_end <= 13'(PageBytes) && m_axi_arlen < `ANM_LEN_W'(`ANM_CELL_BEATS))
+      ar_end <= 13'(PageBytes) && int'(m_axi_arlen) < CELL_BEATS)
   else $error("AR crosses 4 KB or is longer than a cell");
 
   a_outstanding_limit :
@@ -157,9 +166,20 @@ module anm_axi_rd_chk #(
   else $error("job_clear with bursts outstanding");
 
   a_err_resp :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |->
-      err_resp == `ANM_RESP_SLVERR || err_resp == `ANM_RESP_DECERR)
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_resp != `ANM_RESP_OKAY)
   else $error("error report with an OKAY response");
+
+  // Unwinding stops client beats and new bursts, and ends in idle once the
+  // last outstanding beat has been taken
+  a_unwind_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind |->
+      !cube_valid && !mapbk_valid && !snap_valid)
+  else $error("client beat while unwinding");
+
+  a_unwind_no_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(unwind) && m_axi_arvalid |->
+      $past(m_axi_arvalid))
+  else $error("new AR while unwinding");
 
   // Reference of what each client must see: ID c returns client c's beats in
   // AR order, so the client stream must equal the R stream of its ID, and
@@ -266,6 +286,66 @@ module anm_axi_rd_chk #(
     else if (unwind) unwound <= 1'b1;
   end
 
+  // Burst addresses per ID in AR order, and the error report each burst
+  // owes: its first bad beat, one cycle later
+  logic [`ANM_ADDR_W-1:0] burst_addr[2][$];
+  logic bad_seen[2];
+  logic exp_err;
+  logic [1:0] exp_resp;
+  logic [`ANM_ADDR_W-1:0] exp_addr;
+  logic exp_source;
+  int ar_beats_owed[2];
+  wire ar_snap = (m_axi_arid == `ANM_ARID_SNAP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_addr[0].delete();
+      burst_addr[1].delete();
+      bad_seen[0] <= 1'b0;
+      bad_seen[1] <= 1'b0;
+      exp_err <= 1'b0;
+      ar_beats_owed[0] <= 0;
+      ar_beats_owed[1] <= 0;
+    end else begin
+      exp_err <= !job_clear && r_fire && m_axi_rresp != `ANM_RESP_OKAY && !bad_seen[r_id1];
+      if (r_fire) begin
+        exp_resp   <= m_axi_rresp;
+        exp_addr   <= (burst_addr[r_id1].size() > 0) ? burst_addr[r_id1][0] : '0;
+        exp_source <= r_id1;
+        bad_seen[r_id1] <= !m_axi_rlast && (bad_seen[r_id1] || m_axi_rresp != `ANM_RESP_OKAY);
+        if (m_axi_rlast && burst_addr[r_id1].size() > 0) void'(burst_addr[r_id1].pop_front());
+      end
+      if (ar_fire) burst_addr[ar_snap].push_back(m_axi_araddr);
+      for (int id = 0; id < 2; id++) begin
+        ar_beats_owed[id] <= ar_beats_owed[id] +
+                             ((ar_fire && int'(ar_snap) == id) ? int'(m_axi_arlen) + 1 : 0) -
+                             ((r_fire && int'(r_id1) == id) ? 1 : 0);
+      end
+    end
+  end
+
+  a_err_report :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid == exp_err &&
+      (!err_valid || (err_resp == exp_resp && err_addr == exp_addr && err_source == exp_source)))
+  else $error("error report differs from the first bad beat of its burst");
+
+  // A burst goes out only with room for all its beats: what a client has
+  // asked for on AR and not yet taken fits its pool and output queue
+  a_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n || unwind)
+      ar_beats_owed[0] + r_level0 <= Store0 && ar_beats_owed[1] + r_level1 <= Store1)
+  else $error("burst issued without room in its pool");
+
+  a_unwind_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind && $past(unwind) &&
+      !m_axi_arvalid && bursts[0] == 0 && bursts[1] == 0 |-> idle)
+  else $error("unwinding with nothing outstanding but not idle");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |->
+      bursts[0] == 0 && bursts[1] == 0 && !m_axi_arvalid)
+  else $error("idle with a burst outstanding");
+
   a_outstanding_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(outstanding) == bursts[0] + bursts[1])
   else $error("outstanding count differs from AR and R traffic");
@@ -363,7 +443,10 @@ module anm_axi_rd_chk #(
 endmodule
 
 bind anm_axi_rd anm_axi_rd_chk #(
-    .MAX_OUTSTANDING(MAX_OUTSTANDING)
+    .MAX_OUTSTANDING(MAX_OUTSTANDING),
+    .RD0_POOL_BEATS (RD0_POOL_BEATS),
+    .RD1_POOL_BEATS (RD1_POOL_BEATS),
+    .CELL_BEATS     (CELL_BEATS)
 ) u_anm_axi_rd_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -405,9 +488,12 @@ bind anm_axi_rd anm_axi_rd_chk #(
     .m_axi_rready (m_axi_rready),
     .m_axi_rid    (m_axi_rid),
     .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rresp  (m_axi_rresp),
     .m_axi_rlast  (m_axi_rlast),
     .err_valid    (err_valid),
     .err_resp     (err_resp),
+    .err_addr     (err_addr),
+    .err_source   (err_source),
     .outstanding  (outstanding),
     .idle         (idle)
 );
