@@ -494,7 +494,7 @@ module tb_anm_cfar
     high = arg_hex(3, `ANM_ADDR_W);
     resp = arg_decimal(4);
     count = arg_decimal(5);
-    if (parse_error || !(words[1] inside {"R", "B"}) || !(resp inside {2, 3})) begin
+    if (parse_error || !(words[1] inside {"R", "B"}) || !(resp inside {1, 2, 3})) begin
       not_understood();
       return;
     end
