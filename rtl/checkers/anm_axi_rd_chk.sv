@@ -177,8 +177,11 @@ module anm_axi_rd_chk #(
   else $error("client beat while unwinding");
 
   a_unwind_no_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(unwind) && m_axi_arvalid |->
-      $past(m_axi_arvalid))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      unwind
+  ) && m_axi_arvalid |-> $past(
+      m_axi_arvalid
+  ))
   else $error("new AR while unwinding");
 
   // Reference of what each client must see: ID c returns client c's beats in
@@ -309,8 +312,8 @@ module anm_axi_rd_chk #(
     end else begin
       exp_err <= !job_clear && r_fire && m_axi_rresp != `ANM_RESP_OKAY && !bad_seen[r_id1];
       if (r_fire) begin
-        exp_resp   <= m_axi_rresp;
-        exp_addr   <= (burst_addr[r_id1].size() > 0) ? burst_addr[r_id1][0] : '0;
+        exp_resp <= m_axi_rresp;
+        exp_addr <= (burst_addr[r_id1].size() > 0) ? burst_addr[r_id1][0] : '0;
         exp_source <= r_id1;
         bad_seen[r_id1] <= !m_axi_rlast && (bad_seen[r_id1] || m_axi_rresp != `ANM_RESP_OKAY);
         if (m_axi_rlast && burst_addr[r_id1].size() > 0) void'(burst_addr[r_id1].pop_front());
@@ -337,8 +340,9 @@ module anm_axi_rd_chk #(
   else $error("burst issued without room in its pool");
 
   a_unwind_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind && $past(unwind) &&
-      !m_axi_arvalid && bursts[0] == 0 && bursts[1] == 0 |-> idle)
+  assert property (@(posedge clk) disable iff (!rst_n) unwind && $past(
+      unwind
+  ) && !m_axi_arvalid && bursts[0] == 0 && bursts[1] == 0 |-> idle)
   else $error("unwinding with nothing outstanding but not idle");
 
   a_idle_quiet :
