@@ -1,22 +1,23 @@
+# Read master at MAX_OUTSTANDING 2, pools of 4 and 2 beats, run queues of 2,
+# bursts of at most 3 beats (CELL_BEATS 3, BURST_BEATS 2), runs of 1 to 6
+# beats and one-bit data. The prove task is unbounded: k-induction of depth 2
+# with the invariants of the harness. The reach task covers the burst limit
+# with both clients delivering, a page-crossing run, each error response, an
+# error during unwinding and a drained unwind.
+
 [tasks]
-bmc
 prove
-induct
 reach
 
 [options]
-bmc: mode bmc
-bmc: depth 20
 prove: mode prove
-induct: mode prove
-induct: depth 2
+prove: depth 2
 reach: mode cover
-reach: depth 30
+reach: depth 16
+timeout 900
 
 [engines]
-bmc: abc bmc3
-prove: abc pdr
-induct: smtbmc yices
+prove: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]

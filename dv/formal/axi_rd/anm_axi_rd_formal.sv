@@ -5,18 +5,19 @@
 // at a time. We count what is ahead of the marked beat or run and check that
 // it reaches the client exactly when everything ahead of it has, and that the
 // marked run's bursts cover it without gap or overlap. Since the marks are
-// free, this holds for every beat and every run.
+// free, this holds for every beat and every run. The invariants at the end
+// make the properties inductive.
 
 `include "anm_defs.vh"
 
 module anm_axi_rd_formal #(
-    parameter int POOL0 = 4,
-    parameter int POOL1 = 2,
-    parameter int MAXO  = 2,
-    parameter int RUNS0 = 2,
-    parameter int RUNS1 = 2,
-    parameter int CELL  = 3,
-    parameter int BURST = 2,
+    parameter int POOL0  = 4,
+    parameter int POOL1  = 2,
+    parameter int MAXO   = 2,
+    parameter int RUNS0  = 2,
+    parameter int RUNS1  = 2,
+    parameter int CELL   = 3,
+    parameter int BURST  = 2,
     parameter int RUNMAX = 6
 ) (
     input logic                   clk,
@@ -32,7 +33,7 @@ module anm_axi_rd_formal #(
     input logic                   any_mapbk_ready,
     input logic                   any_snap_ready,
     input logic                   any_arready,
-    input logic                   any_r_go,
+    input logic                   any_r_valid,
     input logic                   any_r_id,
     input logic [            1:0] any_r_resp,
     input logic                   any_mark,
@@ -46,7 +47,7 @@ module anm_axi_rd_formal #(
   localparam int BeatBytes = `ANM_DATA_W / 8;
   localparam int AddrW = 14;
   localparam int OutDepth = 4;
-  localparam int CntW = 5;
+  localparam int CntW = 6;
   localparam logic [CntW-1:0] Store0 = CntW'(POOL0 + OutDepth);
   localparam logic [CntW-1:0] Store1 = CntW'(POOL1 + OutDepth);
 
@@ -76,7 +77,7 @@ module anm_axi_rd_formal #(
   end
 
   assign job_clear = rst_n && (end_clear || (any_clear && idle && !unwind));
-  wire flush = unwind || job_clear;
+  wire                     flush = unwind || job_clear;
 
   // Commands held until taken, runs of 1 to RUNMAX beats in the low 8 KB
   logic                    rd0_cmd_valid;
@@ -211,39 +212,39 @@ module anm_axi_rd_formal #(
 
   // Slave: burst lengths and addresses per ID in AR order, IDs interleave
   // freely on R, any response on any beat
-  logic [           2:0] sq_len  [2][MAXO];
-  logic [     AddrW-1:0] sq_addr [2][MAXO];
-  logic [1:0][           1:0] sq_head;
-  logic [1:0][           1:0] sq_tail;
-  logic [1:0][           2:0] sq_count;
-  logic [1:0][           2:0] sq_beat;
-  logic [1:0][      CntW-1:0] sq_owed;
-  logic [1:0] sq_bad;
-  logic [           2:0] slave_bursts;
+  logic [      2:0]           slave_len                                       [2][MAXO];
+  logic [AddrW-1:0]           slave_addr                                      [2][MAXO];
+  logic [      1:0][     1:0] slave_head;
+  logic [      1:0][     1:0] slave_tail;
+  logic [      1:0][     2:0] slave_count;
+  logic [      1:0][     2:0] slave_beat;
+  logic [      1:0][CntW-1:0] slave_owed;
+  logic [      1:0]           slave_bad;
+  logic [      2:0]           slave_bursts;
 
-  wire                   ar_fire = arvalid && any_arready;
-  wire                   ar_id = (arid == `ANM_ARID_SNAP);
-  wire  [      CntW-1:0] ar_beats = CntW'(arlen) + 1'b1;
-  wire                   r_pick = any_r_id;
-  wire                   r_fire = rvalid && rready;
-  wire  [           2:0] r_len = sq_len[r_pick][sq_head[r_pick]];
-  wire  [     AddrW-1:0] r_addr = sq_addr[r_pick][sq_head[r_pick]];
-  wire                   r_bad = (rresp != `ANM_RESP_OKAY);
+  wire                        ar_fire = arvalid && any_arready;
+  wire                        ar_id = (arid == `ANM_ARID_SNAP);
+  wire  [ CntW-1:0]           ar_beats = CntW'(arlen) + 1'b1;
+  wire                        r_pick = any_r_id;
+  wire                        r_fire = rvalid && rready;
+  wire  [      2:0]           r_len = slave_len[r_pick][slave_head[r_pick]];
+  wire  [AddrW-1:0]           r_addr = slave_addr[r_pick][slave_head[r_pick]];
+  wire                        r_bad = (rresp != `ANM_RESP_OKAY);
 
-  assign rvalid = rst_n && any_r_go && (sq_count[r_pick] != 3'd0);
+  assign rvalid = rst_n && any_r_valid && (slave_count[r_pick] != 3'd0);
   assign rid    = r_pick ? `ANM_ARID_SNAP : `ANM_ARID_CUBE;
-  assign rlast  = (sq_beat[r_pick] == r_len);
+  assign rlast  = (slave_beat[r_pick] == r_len);
   assign rresp  = any_r_resp;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int id = 0; id < 2; id++) begin
-        sq_head[id]  <= '0;
-        sq_tail[id]  <= '0;
-        sq_count[id] <= '0;
-        sq_beat[id]  <= '0;
-        sq_owed[id]  <= '0;
-        sq_bad[id]   <= 1'b0;
+        slave_head[id]  <= '0;
+        slave_tail[id]  <= '0;
+        slave_count[id] <= '0;
+        slave_beat[id]  <= '0;
+        slave_owed[id]  <= '0;
+        slave_bad[id]   <= 1'b0;
       end
       slave_bursts <= '0;
     end else begin
@@ -255,17 +256,17 @@ module anm_axi_rd_formal #(
         beat = r_fire && (r_pick == id[0]);
         pop  = beat && rlast;
         if (push) begin
-          sq_len[id][sq_tail[id]]  <= arlen[2:0];
-          sq_addr[id][sq_tail[id]] <= araddr[AddrW-1:0];
-          sq_tail[id] <= (32'(sq_tail[id]) == MAXO - 1) ? '0 : sq_tail[id] + 2'd1;
+          slave_len[id][slave_tail[id]] <= arlen[2:0];
+          slave_addr[id][slave_tail[id]] <= araddr[AddrW-1:0];
+          slave_tail[id] <= (32'(slave_tail[id]) == MAXO - 1) ? '0 : slave_tail[id] + 2'd1;
         end
-        if (pop) sq_head[id] <= (32'(sq_head[id]) == MAXO - 1) ? '0 : sq_head[id] + 2'd1;
+        if (pop) slave_head[id] <= (32'(slave_head[id]) == MAXO - 1) ? '0 : slave_head[id] + 2'd1;
         if (beat) begin
-          sq_beat[id] <= rlast ? '0 : sq_beat[id] + 3'd1;
-          sq_bad[id]  <= !rlast && (sq_bad[id] || r_bad);
+          slave_beat[id] <= rlast ? '0 : slave_beat[id] + 3'd1;
+          slave_bad[id]  <= !rlast && (slave_bad[id] || r_bad);
         end
-        sq_count[id] <= sq_count[id] + 3'(push) - 3'(pop);
-        sq_owed[id]  <= sq_owed[id] + (push ? ar_beats : '0) - CntW'(beat);
+        slave_count[id] <= slave_count[id] + 3'(push) - 3'(pop);
+        slave_owed[id]  <= slave_owed[id] + (push ? ar_beats : '0) - CntW'(beat);
       end
       slave_bursts <= slave_bursts + 3'(ar_fire) - 3'(r_fire && rlast);
     end
@@ -303,51 +304,51 @@ module anm_axi_rd_formal #(
 
   // Marked beat per client
   logic [1:0][CntW-1:0] held;
-  logic [1:0] btrk;
-  logic [1:0][CntW-1:0] bahead;
+  logic [1:0] beat_marked;
+  logic [1:0][CntW-1:0] beat_ahead;
 
-  assign mark[0] = any_mark && !btrk[0] && r_take[0];
-  assign mark[1] = any_mark && !btrk[1] && r_take[1];
+  assign mark[0] = any_mark && !beat_marked[0] && r_take[0];
+  assign mark[1] = any_mark && !beat_marked[1] && r_take[1];
   assign rdata   = mark[r_pick];
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
       if (!rst_n || flush) begin
         held[c] <= '0;
-        btrk[c] <= 1'b0;
+        beat_marked[c] <= 1'b0;
       end else begin
         held[c] <= held[c] + CntW'(r_take[c]) - CntW'(out_fire[c]);
         if (mark[c]) begin
-          btrk[c]   <= 1'b1;
-          bahead[c] <= held[c] - CntW'(out_fire[c]);
-        end else if (btrk[c] && out_fire[c]) begin
-          if (bahead[c] == '0) btrk[c] <= 1'b0;
-          else bahead[c] <= bahead[c] - 1'b1;
+          beat_marked[c] <= 1'b1;
+          beat_ahead[c]  <= held[c] - CntW'(out_fire[c]);
+        end else if (beat_marked[c] && out_fire[c]) begin
+          if (beat_ahead[c] == '0) beat_marked[c] <= 1'b0;
+          else beat_ahead[c] <= beat_ahead[c] - 1'b1;
         end
       end
     end
   end
 
   // Marked run per client, followed to the client and on AR. Positions
-  // count beats: rahead beats of the client stream lie ahead of the run's
-  // first beat, and aahead beats of the AR stream.
+  // count beats: run_ahead beats of the client stream lie ahead of the run's
+  // first beat, and ar_ahead beats of the AR stream.
   logic [1:0][CntW-1:0] ar_owed;
   logic [1:0][CntW-1:0] owed;
-  logic [1:0] rtrk;
-  logic [1:0] atrk;
-  logic [1:0][CntW-1:0] rahead;
-  logic [1:0][CntW-1:0] aahead;
-  logic [1:0][2:0] rbeats;
-  logic [1:0][2:0] rdone;
-  logic [1:0][2:0] aissued;
-  logic [1:0][AddrW-1:0] raddr;
-  logic [`ANM_RTAG_W-1:0] rtag;
+  logic [1:0] run_marked;
+  logic [1:0] run_on_ar;
+  logic [1:0][CntW-1:0] run_ahead;
+  logic [1:0][CntW-1:0] ar_ahead;
+  logic [1:0][2:0] run_beats;
+  logic [1:0][2:0] run_done;
+  logic [1:0][2:0] ar_issued;
+  logic [1:0][AddrW-1:0] run_addr;
+  logic [`ANM_RTAG_W-1:0] run_tag;
   logic [1:0] run_mark;
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      owed[c] = held[c] + sq_owed[c] + ar_owed[c];
-      run_mark[c] = any_run_mark && cmd_fire[c] && !rtrk[c] && !atrk[c];
+      owed[c] = held[c] + slave_owed[c] + ar_owed[c];
+      run_mark[c] = any_run_mark && cmd_fire[c] && !run_marked[c] && !run_on_ar[c];
     end
   end
 
@@ -355,37 +356,37 @@ module anm_axi_rd_formal #(
     for (int c = 0; c < 2; c++) begin
       if (!rst_n || flush) begin
         ar_owed[c] <= '0;
-        rtrk[c]    <= 1'b0;
-        atrk[c]    <= 1'b0;
+        run_marked[c]    <= 1'b0;
+        run_on_ar[c]    <= 1'b0;
       end else begin
         ar_owed[c] <= ar_owed[c] + (cmd_fire[c] ? CntW'(cmd_beats[c]) : '0) -
                       (ar_take[c] ? ar_beats : '0);
         if (run_mark[c]) begin
-          rtrk[c]    <= 1'b1;
-          atrk[c]    <= 1'b1;
-          rahead[c]  <= owed[c] - CntW'(out_fire[c]);
-          aahead[c]  <= ar_owed[c] - (ar_take[c] ? ar_beats : '0);
-          rbeats[c]  <= cmd_beats[c];
-          raddr[c]   <= cmd_addr[c];
-          rdone[c]   <= '0;
-          aissued[c] <= '0;
-          if (c == 0) rtag <= rd0_cmd_tag;
+          run_marked[c] <= 1'b1;
+          run_on_ar[c]  <= 1'b1;
+          run_ahead[c]  <= owed[c] - CntW'(out_fire[c]);
+          ar_ahead[c]   <= ar_owed[c] - (ar_take[c] ? ar_beats : '0);
+          run_beats[c]  <= cmd_beats[c];
+          run_addr[c]   <= cmd_addr[c];
+          run_done[c]   <= '0;
+          ar_issued[c]  <= '0;
+          if (c == 0) run_tag <= rd0_cmd_tag;
         end else begin
-          if (rtrk[c] && out_fire[c]) begin
-            if (rahead[c] != '0) begin
-              rahead[c] <= rahead[c] - 1'b1;
-            end else if (rdone[c] + 3'd1 == rbeats[c]) begin
-              rtrk[c] <= 1'b0;
+          if (run_marked[c] && out_fire[c]) begin
+            if (run_ahead[c] != '0) begin
+              run_ahead[c] <= run_ahead[c] - 1'b1;
+            end else if (run_done[c] + 3'd1 == run_beats[c]) begin
+              run_marked[c] <= 1'b0;
             end else begin
-              rdone[c] <= rdone[c] + 3'd1;
+              run_done[c] <= run_done[c] + 3'd1;
             end
           end
-          if (atrk[c] && ar_take[c]) begin
-            if (aahead[c] != '0) begin
-              aahead[c] <= aahead[c] - ar_beats;
+          if (run_on_ar[c] && ar_take[c]) begin
+            if (ar_ahead[c] != '0) begin
+              ar_ahead[c] <= ar_ahead[c] - ar_beats;
             end else begin
-              aissued[c] <= aissued[c] + ar_beats[2:0];
-              if (CntW'(aissued[c]) + ar_beats == CntW'(rbeats[c])) atrk[c] <= 1'b0;
+              ar_issued[c] <= ar_issued[c] + ar_beats[2:0];
+              if (CntW'(ar_issued[c]) + ar_beats == CntW'(run_beats[c])) run_on_ar[c] <= 1'b0;
             end
           end
         end
@@ -394,16 +395,16 @@ module anm_axi_rd_formal #(
   end
 
   // Expected error report: the first bad beat of each burst, one cycle later
-  logic                   exp_err;
-  logic [            1:0] exp_resp;
-  logic [     AddrW-1:0] exp_addr;
-  logic                   exp_source;
+  logic             exp_err;
+  logic [      1:0] exp_resp;
+  logic [AddrW-1:0] exp_addr;
+  logic             exp_source;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_clear) begin
       exp_err <= 1'b0;
     end else begin
-      exp_err <= r_fire && r_bad && !sq_bad[r_pick];
+      exp_err <= r_fire && r_bad && !slave_bad[r_pick];
     end
     if (r_fire) begin
       exp_resp   <= rresp;
@@ -426,28 +427,28 @@ module anm_axi_rd_formal #(
     ar_prev      <= {arid, araddr, arlen};
   end
 
-  wire [AddrW-1:0] ar_expect0 = raddr[0] + AddrW'(32'(aissued[0]) * BeatBytes);
-  wire [AddrW-1:0] ar_expect1 = raddr[1] + AddrW'(32'(aissued[1]) * BeatBytes);
+  wire [AddrW-1:0] ar_expect0 = run_addr[0] + AddrW'(32'(ar_issued[0]) * BeatBytes);
+  wire [AddrW-1:0] ar_expect1 = run_addr[1] + AddrW'(32'(ar_issued[1]) * BeatBytes);
   wire [AddrW-1:0] ar_expect = ar_id ? ar_expect1 : ar_expect0;
 
   // Beats reach each client in R order, none lost, duplicated or invented
   p_beat_order0 :
   assert property (@(posedge clk) !rst_n || !out_fire[0] ||
-                   (held[0] != '0 && out_data[0] == (btrk[0] && bahead[0] == '0)));
+                   (held[0] != '0 && out_data[0] == (beat_marked[0] && beat_ahead[0] == '0)));
 
   p_beat_order1 :
   assert property (@(posedge clk) !rst_n || !out_fire[1] ||
-                   (held[1] != '0 && out_data[1] == (btrk[1] && bahead[1] == '0)));
+                   (held[1] != '0 && out_data[1] == (beat_marked[1] && beat_ahead[1] == '0)));
 
   // Run ends and tags follow the commands, client 0 beats go to their sink
   p_run0 :
-  assert property (@(posedge clk) !rst_n || !out_fire[0] || !rtrk[0] || rahead[0] != '0 ||
-                   (out_last[0] == (rdone[0] + 3'd1 == rbeats[0]) &&
-                    (mapbk_valid ? mapbk_tag : cube_tag) == rtag));
+  assert property (@(posedge clk) !rst_n || !out_fire[0] || !run_marked[0] || run_ahead[0] != '0 ||
+                   (out_last[0] == (run_done[0] + 3'd1 == run_beats[0]) &&
+                    (mapbk_valid ? mapbk_tag : cube_tag) == run_tag));
 
   p_run1 :
-  assert property (@(posedge clk) !rst_n || !out_fire[1] || !rtrk[1] || rahead[1] != '0 ||
-                   snap_last == (rdone[1] + 3'd1 == rbeats[1]));
+  assert property (@(posedge clk) !rst_n || !out_fire[1] || !run_marked[1] || run_ahead[1] != '0 ||
+                   snap_last == (run_done[1] + 3'd1 == run_beats[1]));
 
   p_sink :
   assert property (@(posedge clk) !rst_n || (!(cube_valid && mapbk_valid) &&
@@ -458,9 +459,9 @@ module anm_axi_rd_formal #(
   p_ar_covers :
   assert property (@(posedge clk) !rst_n || !ar_fire || unwind ||
                    (araddr[`ANM_ADDR_W-1:AddrW] == '0 && ar_beats <= ar_owed[ar_id] &&
-                    (!atrk[ar_id] || (aahead[ar_id] != '0 ? ar_beats <= aahead[ar_id] :
+                    (!run_on_ar[ar_id] || (ar_ahead[ar_id] != '0 ? ar_beats <= ar_ahead[ar_id] :
                      (araddr[AddrW-1:0] == ar_expect &&
-                      CntW'(aissued[ar_id]) + ar_beats <= CntW'(rbeats[ar_id]))))));
+                      CntW'(ar_issued[ar_id]) + ar_beats <= CntW'(run_beats[ar_id]))))));
 
   // No burst crosses a 4 KB page or is longer than a cell, fixed attributes
   p_ar_shape :
@@ -485,7 +486,7 @@ module anm_axi_rd_formal #(
   // asked for and not yet taken fits its pool and output queue
   p_reserved :
   assert property (@(posedge clk) !rst_n || unwind ||
-                   (sq_owed[0] + held[0] <= Store0 && sq_owed[1] + held[1] <= Store1));
+                   (slave_owed[0] + held[0] <= Store0 && slave_owed[1] + held[1] <= Store1));
 
   p_rready :
   assert property (@(posedge clk) !rst_n || !rst_prev || rready);
@@ -521,115 +522,119 @@ module anm_axi_rd_formal #(
   localparam int RunsMax = (RUNS0 > RUNS1) ? RUNS0 : RUNS1;
 
   // DUT state per client, pulled out by hierarchical name
-  logic [1:0][`ANM_OUTS_W-1:0] in_free;
-  logic [1:0][7:0] in_filled;
-  logic [1:0] in_pend;
-  logic [1:0] in_pend_bank;
-  logic [1:0] in_pend_last;
-  logic [`ANM_RTAG_W-1:0] in_pend_tag;
-  logic [1:0][1:0] in_pend_data;
-  logic [1:0][`ANM_BEATS_W-1:0] in_run_count;
-  logic [1:0][7:0] in_rd_lin;
-  logic [1:0][7:0] in_wr_lin;
-  logic [1:0][PoolMax-1:0] in_ring;
-  logic [1:0][3:0] in_out_count;
-  logic [1:0][1:0] in_out_rd;
-  logic [1:0][1:0] in_out_wr;
-  logic [1:0][3:0][`ANM_RTAG_W+1:0] in_out_mem;
-  logic [1:0][3:0] in_run_fill;
-  logic [1:0][1:0] in_run_rd;
-  logic [1:0][1:0] in_run_wr;
-  logic [1:0][RunsMax-1:0][`ANM_RTAG_W+`ANM_BEATS_W-1:0] in_run_mem;
-  logic [1:0] in_busy;
-  logic [1:0][`ANM_ADDR_W-1:0] in_sp_addr;
-  logic [1:0][`ANM_BEATS_W-1:0] in_sp_left;
-  logic [1:0][4:0] in_sp_len;
-  logic [1:0] in_sp_last;
-  logic [1:0][3:0] in_addr_count;
-  logic [1:0][1:0] in_addr_rd;
-  logic [1:0][1:0] in_addr_wr;
-  logic [1:0][MAXO-1:0][`ANM_ADDR_W-1:0] in_addr_mem;
-  logic [1:0] in_err_seen;
+  logic [1:0][`ANM_OUTS_W-1:0] dut_free;
+  logic [1:0][7:0] dut_filled;
+  logic [1:0] dut_pend;
+  logic [1:0] dut_pend_bank;
+  logic [1:0] dut_pend_last;
+  logic [`ANM_RTAG_W-1:0] dut_pend_tag;
+  logic [1:0][1:0] dut_pend_data;
+  logic [1:0][`ANM_BEATS_W-1:0] dut_run_count;
+  logic [1:0][7:0] dut_read_slot;
+  logic [1:0][7:0] dut_write_slot;
+  logic [1:0][PoolMax-1:0] dut_ring;
+  logic [1:0][3:0] dut_out_count;
+  logic [1:0][1:0] dut_out_rd;
+  logic [1:0][1:0] dut_out_wr;
+  logic [1:0][3:0][`ANM_RTAG_W+1:0] dut_out_mem;
+  logic [1:0][3:0] dut_run_fill;
+  logic [1:0][1:0] dut_run_rd;
+  logic [1:0][1:0] dut_run_wr;
+  logic [1:0][RunsMax-1:0][`ANM_RTAG_W+`ANM_BEATS_W-1:0] dut_run_mem;
+  logic [1:0] dut_split_busy;
+  logic [1:0][`ANM_ADDR_W-1:0] dut_split_addr;
+  logic [1:0][`ANM_BEATS_W-1:0] dut_split_left;
+  logic [1:0][4:0] dut_split_len;
+  logic [1:0] dut_split_last;
+  logic [1:0][3:0] dut_addr_count;
+  logic [1:0][1:0] dut_addr_rd;
+  logic [1:0][1:0] dut_addr_wr;
+  logic [1:0][MAXO-1:0][`ANM_ADDR_W-1:0] dut_addr_mem;
+  logic [1:0] dut_err_seen;
 
   always_comb begin
-    in_free[0]      = `ANM_OUTS_W'(u_dut.u_buf0.free_reg);
-    in_free[1]      = `ANM_OUTS_W'(u_dut.u_buf1.free_reg);
-    in_filled[0]    = 8'(u_dut.u_buf0.filled_reg);
-    in_filled[1]    = 8'(u_dut.u_buf1.filled_reg);
-    in_pend[0]      = u_dut.u_buf0.pend_reg;
-    in_pend[1]      = u_dut.u_buf1.pend_reg;
-    in_pend_bank[0] = u_dut.u_buf0.pend_bank_reg;
-    in_pend_bank[1] = u_dut.u_buf1.pend_bank_reg;
-    in_pend_last[0] = u_dut.u_buf0.pend_last_reg;
-    in_pend_last[1] = u_dut.u_buf1.pend_last_reg;
-    in_pend_tag     = u_dut.u_buf0.pend_tag_reg;
-    in_pend_data[0] = {u_dut.u_buf0.g_bank[1].u_ram.g_flops.rdata_reg[0],
-                       u_dut.u_buf0.g_bank[0].u_ram.g_flops.rdata_reg[0]};
-    in_pend_data[1] = {u_dut.u_buf1.g_bank[1].u_ram.g_flops.rdata_reg[0],
-                       u_dut.u_buf1.g_bank[0].u_ram.g_flops.rdata_reg[0]};
-    in_run_count[0] = u_dut.u_buf0.run_count_reg;
-    in_run_count[1] = u_dut.u_buf1.run_count_reg;
-    in_rd_lin[0]    = 8'(u_dut.u_buf0.rd_row_reg) * 8'd2 + 8'(u_dut.u_buf0.rd_bank_reg);
-    in_rd_lin[1]    = 8'(u_dut.u_buf1.rd_row_reg) * 8'd2 + 8'(u_dut.u_buf1.rd_bank_reg);
-    in_wr_lin[0]    = 8'(u_dut.u_buf0.wr_row_reg) * 8'd2 + 8'(u_dut.u_buf0.wr_bank_reg);
-    in_wr_lin[1]    = 8'(u_dut.u_buf1.wr_row_reg) * 8'd2 + 8'(u_dut.u_buf1.wr_bank_reg);
-    in_ring         = '0;
+    dut_free[0] = `ANM_OUTS_W'(u_dut.u_buf0.free_reg);
+    dut_free[1] = `ANM_OUTS_W'(u_dut.u_buf1.free_reg);
+    dut_filled[0] = 8'(u_dut.u_buf0.filled_reg);
+    dut_filled[1] = 8'(u_dut.u_buf1.filled_reg);
+    dut_pend[0] = u_dut.u_buf0.pend_reg;
+    dut_pend[1] = u_dut.u_buf1.pend_reg;
+    dut_pend_bank[0] = u_dut.u_buf0.pend_bank_reg;
+    dut_pend_bank[1] = u_dut.u_buf1.pend_bank_reg;
+    dut_pend_last[0] = u_dut.u_buf0.pend_last_reg;
+    dut_pend_last[1] = u_dut.u_buf1.pend_last_reg;
+    dut_pend_tag = u_dut.u_buf0.pend_tag_reg;
+    dut_pend_data[0] = {
+      u_dut.u_buf0.g_bank[1].u_ram.g_flops.rdata_reg[0],
+      u_dut.u_buf0.g_bank[0].u_ram.g_flops.rdata_reg[0]
+    };
+    dut_pend_data[1] = {
+      u_dut.u_buf1.g_bank[1].u_ram.g_flops.rdata_reg[0],
+      u_dut.u_buf1.g_bank[0].u_ram.g_flops.rdata_reg[0]
+    };
+    dut_run_count[0] = u_dut.u_buf0.run_count_reg;
+    dut_run_count[1] = u_dut.u_buf1.run_count_reg;
+    dut_read_slot[0] = 8'(u_dut.u_buf0.rd_row_reg) * 8'd2 + 8'(u_dut.u_buf0.rd_bank_reg);
+    dut_read_slot[1] = 8'(u_dut.u_buf1.rd_row_reg) * 8'd2 + 8'(u_dut.u_buf1.rd_bank_reg);
+    dut_write_slot[0] = 8'(u_dut.u_buf0.wr_row_reg) * 8'd2 + 8'(u_dut.u_buf0.wr_bank_reg);
+    dut_write_slot[1] = 8'(u_dut.u_buf1.wr_row_reg) * 8'd2 + 8'(u_dut.u_buf1.wr_bank_reg);
+    dut_ring = '0;
     for (int k = 0; k < POOL0; k++) begin
-      in_ring[0][k] = (k % 2 == 0) ? u_dut.u_buf0.g_bank[0].u_ram.g_flops.mem[k/2][0] :
+      dut_ring[0][k] = (k % 2 == 0) ? u_dut.u_buf0.g_bank[0].u_ram.g_flops.mem[k/2][0] :
                                      u_dut.u_buf0.g_bank[1].u_ram.g_flops.mem[k/2][0];
     end
     for (int k = 0; k < POOL1; k++) begin
-      in_ring[1][k] = (k % 2 == 0) ? u_dut.u_buf1.g_bank[0].u_ram.g_flops.mem[k/2][0] :
+      dut_ring[1][k] = (k % 2 == 0) ? u_dut.u_buf1.g_bank[0].u_ram.g_flops.mem[k/2][0] :
                                      u_dut.u_buf1.g_bank[1].u_ram.g_flops.mem[k/2][0];
     end
-    in_out_count[0] = 4'(u_dut.u_buf0.u_out.g_flops.count_reg);
-    in_out_count[1] = 4'(u_dut.u_buf1.u_out.g_flops.count_reg);
-    in_out_rd[0]    = 2'(u_dut.u_buf0.u_out.g_flops.rd_ptr_reg);
-    in_out_rd[1]    = 2'(u_dut.u_buf1.u_out.g_flops.rd_ptr_reg);
-    in_out_wr[0]    = 2'(u_dut.u_buf0.u_out.g_flops.wr_ptr_reg);
-    in_out_wr[1]    = 2'(u_dut.u_buf1.u_out.g_flops.wr_ptr_reg);
+    dut_out_count[0] = 4'(u_dut.u_buf0.u_out.g_flops.count_reg);
+    dut_out_count[1] = 4'(u_dut.u_buf1.u_out.g_flops.count_reg);
+    dut_out_rd[0]    = 2'(u_dut.u_buf0.u_out.g_flops.rd_ptr_reg);
+    dut_out_rd[1]    = 2'(u_dut.u_buf1.u_out.g_flops.rd_ptr_reg);
+    dut_out_wr[0]    = 2'(u_dut.u_buf0.u_out.g_flops.wr_ptr_reg);
+    dut_out_wr[1]    = 2'(u_dut.u_buf1.u_out.g_flops.wr_ptr_reg);
     for (int j = 0; j < 4; j++) begin
-      in_out_mem[0][j] = u_dut.u_buf0.u_out.g_flops.mem[j];
-      in_out_mem[1][j] = {4'd0, u_dut.u_buf1.u_out.g_flops.mem[j][1:0]};
+      dut_out_mem[0][j] = u_dut.u_buf0.u_out.g_flops.mem[j];
+      dut_out_mem[1][j] = {4'd0, u_dut.u_buf1.u_out.g_flops.mem[j][1:0]};
     end
-    in_run_fill[0]  = 4'(u_dut.u_buf0.u_runs.g_flops.count_reg);
-    in_run_fill[1]  = 4'(u_dut.u_buf1.u_runs.g_flops.count_reg);
-    in_run_rd[0]    = 2'(u_dut.u_buf0.u_runs.g_flops.rd_ptr_reg);
-    in_run_rd[1]    = 2'(u_dut.u_buf1.u_runs.g_flops.rd_ptr_reg);
-    in_run_wr[0]    = 2'(u_dut.u_buf0.u_runs.g_flops.wr_ptr_reg);
-    in_run_wr[1]    = 2'(u_dut.u_buf1.u_runs.g_flops.wr_ptr_reg);
-    in_run_mem      = '0;
-    for (int j = 0; j < RUNS0; j++) in_run_mem[0][j] = u_dut.u_buf0.u_runs.g_flops.mem[j];
+    dut_run_fill[0] = 4'(u_dut.u_buf0.u_runs.g_flops.count_reg);
+    dut_run_fill[1] = 4'(u_dut.u_buf1.u_runs.g_flops.count_reg);
+    dut_run_rd[0]   = 2'(u_dut.u_buf0.u_runs.g_flops.rd_ptr_reg);
+    dut_run_rd[1]   = 2'(u_dut.u_buf1.u_runs.g_flops.rd_ptr_reg);
+    dut_run_wr[0]   = 2'(u_dut.u_buf0.u_runs.g_flops.wr_ptr_reg);
+    dut_run_wr[1]   = 2'(u_dut.u_buf1.u_runs.g_flops.wr_ptr_reg);
+    dut_run_mem     = '0;
+    for (int j = 0; j < RUNS0; j++) dut_run_mem[0][j] = u_dut.u_buf0.u_runs.g_flops.mem[j];
     for (int j = 0; j < RUNS1; j++) begin
-      in_run_mem[1][j] = {3'd0, u_dut.u_buf1.u_runs.g_flops.mem[j]};
+      dut_run_mem[1][j] = {3'd0, u_dut.u_buf1.u_runs.g_flops.mem[j]};
     end
-    in_busy[0]      = u_dut.u_split0.busy_reg;
-    in_busy[1]      = u_dut.u_split1.busy_reg;
-    in_sp_addr[0]   = u_dut.u_split0.addr_reg;
-    in_sp_addr[1]   = u_dut.u_split1.addr_reg;
-    in_sp_left[0]   = u_dut.u_split0.left_reg;
-    in_sp_left[1]   = u_dut.u_split1.left_reg;
-    in_sp_len[0]    = u_dut.u_split0.len_reg;
-    in_sp_len[1]    = u_dut.u_split1.len_reg;
-    in_sp_last[0]   = u_dut.u_split0.last_reg;
-    in_sp_last[1]   = u_dut.u_split1.last_reg;
-    in_addr_count[0] = 4'(u_dut.u_addr0.g_flops.count_reg);
-    in_addr_count[1] = 4'(u_dut.u_addr1.g_flops.count_reg);
-    in_addr_rd[0]   = 2'(u_dut.u_addr0.g_flops.rd_ptr_reg);
-    in_addr_rd[1]   = 2'(u_dut.u_addr1.g_flops.rd_ptr_reg);
-    in_addr_wr[0]   = 2'(u_dut.u_addr0.g_flops.wr_ptr_reg);
-    in_addr_wr[1]   = 2'(u_dut.u_addr1.g_flops.wr_ptr_reg);
+    dut_split_busy[0] = u_dut.u_split0.busy_reg;
+    dut_split_busy[1] = u_dut.u_split1.busy_reg;
+    dut_split_addr[0] = u_dut.u_split0.addr_reg;
+    dut_split_addr[1] = u_dut.u_split1.addr_reg;
+    dut_split_left[0] = u_dut.u_split0.left_reg;
+    dut_split_left[1] = u_dut.u_split1.left_reg;
+    dut_split_len[0]  = u_dut.u_split0.len_reg;
+    dut_split_len[1]  = u_dut.u_split1.len_reg;
+    dut_split_last[0] = u_dut.u_split0.last_reg;
+    dut_split_last[1] = u_dut.u_split1.last_reg;
+    dut_addr_count[0] = 4'(u_dut.u_addr0.g_flops.count_reg);
+    dut_addr_count[1] = 4'(u_dut.u_addr1.g_flops.count_reg);
+    dut_addr_rd[0]    = 2'(u_dut.u_addr0.g_flops.rd_ptr_reg);
+    dut_addr_rd[1]    = 2'(u_dut.u_addr1.g_flops.rd_ptr_reg);
+    dut_addr_wr[0]    = 2'(u_dut.u_addr0.g_flops.wr_ptr_reg);
+    dut_addr_wr[1]    = 2'(u_dut.u_addr1.g_flops.wr_ptr_reg);
     for (int j = 0; j < MAXO; j++) begin
-      in_addr_mem[0][j] = u_dut.u_addr0.g_flops.mem[j];
-      in_addr_mem[1][j] = u_dut.u_addr1.g_flops.mem[j];
+      dut_addr_mem[0][j] = u_dut.u_addr0.g_flops.mem[j];
+      dut_addr_mem[1][j] = u_dut.u_addr1.g_flops.mem[j];
     end
-    in_err_seen[0]  = u_dut.err_seen0_reg;
-    in_err_seen[1]  = u_dut.err_seen1_reg;
+    dut_err_seen[0] = u_dut.err_seen0_reg;
+    dut_err_seen[1] = u_dut.err_seen1_reg;
   end
 
   wire steady = !(unwind && unwind_prev);
   wire av = u_dut.arvalid_reg;
-  wire av_id = (u_dut.arid_reg == `ANM_ARID_SNAP);
+  wire av_snap = (u_dut.arid_reg == `ANM_ARID_SNAP);
   wire [CntW-1:0] av_beats = CntW'(u_dut.arlen_reg) + 1'b1;
 
   always_comb begin
@@ -640,7 +645,7 @@ module anm_axi_rd_formal #(
       assert (u_dut.outstanding_reg == `ANM_OUTS_W'(slave_bursts));
       assert (u_dut.granted_reg == `ANM_OUTS_W'(slave_bursts) + `ANM_OUTS_W'(av));
       assert (32'(u_dut.granted_reg) <= MAXO);
-      assert (slave_bursts == sq_count[0] + sq_count[1]);
+      assert (32'(slave_bursts) == 32'(slave_count[0]) + 32'(slave_count[1]));
       assert (!av || (u_dut.arid_reg == `ANM_ARID_CUBE || u_dut.arid_reg == `ANM_ARID_SNAP));
       assert (!av || (32'(u_dut.arlen_reg) < CELL && u_dut.araddr_reg[4:0] == '0 &&
                       u_dut.araddr_reg[`ANM_ADDR_W-1:AddrW] == '0 &&
@@ -655,146 +660,145 @@ module anm_axi_rd_formal #(
       for (int c = 0; c < 2; c++) begin
         logic avc;
         logic rvc;
-        int sum;
-        int ahead;
-        int pos;
-        int start;
-        int q;
+        int   sum;
+        int   ahead;
+        int   pos;
+        int   start;
+        int   q;
         logic found;
-        avc = av && (av_id == c[0]);
+        avc = av && (av_snap == c[0]);
         rvc = u_dut.r_valid_reg && (u_dut.r_pool1_reg == c[0]);
 
         // Slave queue and the DUT's address queue
-        assert (32'(sq_count[c]) <= MAXO && 32'(sq_head[c]) < MAXO);
-        assert (32'(sq_tail[c]) == (32'(sq_head[c]) + 32'(sq_count[c])) % MAXO);
-        assert (32'(in_addr_count[c]) <= MAXO);
-        assert (32'(in_addr_wr[c]) == (32'(in_addr_rd[c]) + 32'(in_addr_count[c])) % MAXO);
-        assert (in_addr_count[c] == 4'(sq_count[c]) + 4'(avc));
+        assert (32'(slave_count[c]) <= MAXO && 32'(slave_head[c]) < MAXO);
+        assert (32'(slave_tail[c]) == (32'(slave_head[c]) + 32'(slave_count[c])) % MAXO);
+        assert (32'(dut_addr_count[c]) <= MAXO && 32'(dut_addr_rd[c]) < MAXO);
+        assert (32'(dut_addr_wr[c]) == (32'(dut_addr_rd[c]) + 32'(dut_addr_count[c])) % MAXO);
+        assert (dut_addr_count[c] == 4'(slave_count[c]) + 4'(avc));
         sum = 0;
         for (int i = 0; i < MAXO; i++) begin
-          if (i < 32'(sq_count[c])) begin
-            assert (in_addr_mem[c][(32'(in_addr_rd[c]) + i) % MAXO] ==
-                    `ANM_ADDR_W'(sq_addr[c][(32'(sq_head[c]) + i) % MAXO]));
-            assert (32'(sq_len[c][(32'(sq_head[c]) + i) % MAXO]) < CELL);
-            sum += 32'(sq_len[c][(32'(sq_head[c]) + i) % MAXO]) + 1;
+          if (i < 32'(slave_count[c])) begin
+            assert (dut_addr_mem[c][(32'(dut_addr_rd[c]) + i) % MAXO] ==
+                    `ANM_ADDR_W'(slave_addr[c][(32'(slave_head[c]) + i) % MAXO]));
+            assert (32'(slave_len[c][(32'(slave_head[c])+i)%MAXO]) < CELL);
+            sum += 32'(slave_len[c][(32'(slave_head[c])+i)%MAXO]) + 1;
           end
         end
         if (avc) begin
-          assert (in_addr_mem[c][(32'(in_addr_rd[c]) + 32'(sq_count[c])) % MAXO] ==
+          assert (dut_addr_mem[c][(32'(dut_addr_rd[c]) + 32'(slave_count[c])) % MAXO] ==
                   u_dut.araddr_reg);
         end
-        assert (32'(sq_owed[c]) == sum - 32'(sq_beat[c]));
-        assert (sq_count[c] != '0 || (sq_beat[c] == '0 && !sq_bad[c]));
-        assert (sq_count[c] == '0 || sq_beat[c] <= sq_len[c][sq_head[c]]);
-        assert (in_err_seen[c] == sq_bad[c]);
+        assert (32'(slave_owed[c]) == sum - 32'(slave_beat[c]));
+        assert (slave_count[c] != '0 || (slave_beat[c] == '0 && !slave_bad[c]));
+        assert (slave_count[c] == '0 || slave_beat[c] <= slave_len[c][slave_head[c]]);
+        assert (dut_err_seen[c] == slave_bad[c]);
 
         // Splitter
-        if (in_busy[c]) begin
-          assert (in_sp_len[c] != '0 && 14'(in_sp_len[c]) <= in_sp_left[c]);
-          assert (in_sp_last[c] == (in_sp_left[c] == 14'(in_sp_len[c])));
-          assert (32'(in_sp_len[c]) <= CELL && 32'(in_sp_left[c]) <= RUNMAX);
-          assert (in_sp_addr[c][4:0] == '0 && in_sp_addr[c][`ANM_ADDR_W-1:AddrW] == '0);
-          assert (32'(in_sp_addr[c][11:5]) + 32'(in_sp_len[c]) <= 128);
-          assert (32'(in_sp_addr[c][AddrW-1:0]) + 32'(in_sp_left[c]) * BeatBytes <= AddrEnd);
-          assert (in_run_fill[c] != '0);
+        if (dut_split_busy[c]) begin
+          assert (dut_split_len[c] != '0 && 14'(dut_split_len[c]) <= dut_split_left[c]);
+          assert (dut_split_last[c] == (dut_split_left[c] == 14'(dut_split_len[c])));
+          assert (32'(dut_split_len[c]) <= CELL && 32'(dut_split_left[c]) <= RUNMAX);
+          assert (dut_split_addr[c][4:0] == '0 && dut_split_addr[c][`ANM_ADDR_W-1:AddrW] == '0);
+          assert (32'(dut_split_addr[c][11:5]) + 32'(dut_split_len[c]) <= 128);
+          assert (32'(dut_split_addr[c][AddrW-1:0]) + 32'(dut_split_left[c]) * BeatBytes <= AddrEnd);
+          assert (dut_run_fill[c] != '0);
         end
 
         // Queues of the pool
-        assert (32'(in_out_count[c]) + 32'(in_pend[c]) <= 4);
-        assert (32'(in_out_wr[c]) == (32'(in_out_rd[c]) + 32'(in_out_count[c])) % 4);
-        assert (32'(in_run_fill[c]) <= Runs[c]);
-        assert (32'(in_run_wr[c]) == (32'(in_run_rd[c]) + 32'(in_run_fill[c])) % Runs[c]);
-        assert (32'(in_filled[c]) <= Pool[c] && 32'(in_free[c]) <= Pool[c]);
-        assert (32'(in_rd_lin[c]) < Pool[c]);
-        assert (32'(in_wr_lin[c]) == (32'(in_rd_lin[c]) + 32'(in_filled[c])) % Pool[c]);
-        assert (32'(held[c]) == 32'(rvc) + 32'(in_filled[c]) + 32'(in_pend[c]) +
-                32'(in_out_count[c]));
+        assert (32'(dut_out_count[c]) + 32'(dut_pend[c]) <= 4);
+        assert (32'(dut_out_wr[c]) == (32'(dut_out_rd[c]) + 32'(dut_out_count[c])) % 4);
+        assert (32'(dut_run_fill[c]) <= Runs[c] && 32'(dut_run_rd[c]) < Runs[c]);
+        assert (32'(dut_run_wr[c]) == (32'(dut_run_rd[c]) + 32'(dut_run_fill[c])) % Runs[c]);
+        assert (32'(dut_filled[c]) <= Pool[c] && 32'(dut_free[c]) <= Pool[c]);
+        assert (32'(dut_read_slot[c]) < Pool[c]);
+        assert (32'(dut_write_slot[c]) == (32'(dut_read_slot[c]) + 32'(dut_filled[c])) % Pool[c]);
+        assert (32'(held[c]) == 32'(rvc) + 32'(dut_filled[c]) + 32'(dut_pend[c]) +
+                32'(dut_out_count[c]));
 
         if (!steady) begin
-          assert (32'(in_free[c]) == Pool[c] && in_filled[c] == '0 && !rvc && !in_pend[c] &&
-                  in_out_count[c] == '0 && in_run_fill[c] == '0 && !in_busy[c] &&
-                  in_run_count[c] == '0);
+          assert (32'(dut_free[c]) == Pool[c] && dut_filled[c] == '0 && !rvc && !dut_pend[c] &&
+                  dut_out_count[c] == '0 && dut_run_fill[c] == '0 && !dut_split_busy[c] &&
+                  dut_run_count[c] == '0);
         end else begin
           // Claimed space covers every beat asked for and not yet read out
-          assert (Pool[c] - 32'(in_free[c]) == 32'(sq_owed[c]) + (avc ? 32'(av_beats) : 0) +
-                  32'(rvc) + 32'(in_filled[c]));
-          assert (32'(ar_owed[c]) == (in_busy[c] ? 32'(in_sp_left[c]) : 0) +
+          assert (Pool[c] - 32'(dut_free[c]) == 32'(slave_owed[c]) + (avc ? 32'(av_beats) : 0) +
+                  32'(rvc) + 32'(dut_filled[c]));
+          assert (32'(ar_owed[c]) == (dut_split_busy[c] ? 32'(dut_split_left[c]) : 0) +
                   (avc ? 32'(av_beats) : 0));
         end
 
         // Marked beat: every buffered beat carries 1 exactly at its position
-        assert (!btrk[c] || bahead[c] < held[c]);
+        assert (!beat_marked[c] || beat_ahead[c] < held[c]);
         for (int j = 0; j < 4; j++) begin
-          if (j < 32'(in_out_count[c])) begin
-            assert (in_out_mem[c][(32'(in_out_rd[c]) + j) % 4][0] ==
-                    (btrk[c] && 32'(bahead[c]) == j));
+          if (j < 32'(dut_out_count[c])) begin
+            assert (dut_out_mem[c][(32'(dut_out_rd[c]) + j) % 4][0] ==
+                    (beat_marked[c] && 32'(beat_ahead[c]) == j));
           end
         end
-        pos = 32'(in_out_count[c]);
-        if (in_pend[c]) begin
-          assert (in_pend_data[c][in_pend_bank[c]] == (btrk[c] && 32'(bahead[c]) == pos));
+        pos = 32'(dut_out_count[c]);
+        if (dut_pend[c]) begin
+          assert (dut_pend_data[c][dut_pend_bank[c]] == (beat_marked[c] && 32'(beat_ahead[c]) == pos));
           pos += 1;
         end
         for (int i = 0; i < PoolMax; i++) begin
-          if (i < 32'(in_filled[c])) begin
-            assert (in_ring[c][(32'(in_rd_lin[c]) + i) % Pool[c]] ==
-                    (btrk[c] && 32'(bahead[c]) == pos + i));
+          if (i < 32'(dut_filled[c])) begin
+            assert (dut_ring[c][(32'(dut_read_slot[c]) + i) % Pool[c]] ==
+                    (beat_marked[c] && 32'(beat_ahead[c]) == pos + i));
           end
         end
         if (rvc) begin
-          assert (u_dut.r_data_reg[0] == (btrk[c] && 32'(bahead[c]) == pos + 32'(in_filled[c])));
+          assert (u_dut.r_data_reg[0] == (beat_marked[c] && 32'(beat_ahead[c]) == pos + 32'(dut_filled[c])));
         end
 
         // Runs: lengths in the run queue cover every beat not yet read out
         // of the ring, and the marked run sits where its position says
-        q = 32'(in_out_count[c]) + 32'(in_pend[c]);
+        q   = 32'(dut_out_count[c]) + 32'(dut_pend[c]);
         sum = 0;
         for (int k = 0; k < RunsMax; k++) begin
-          if (k < 32'(in_run_fill[c])) begin
-            assert (32'(in_run_mem[c][(32'(in_run_rd[c]) + k) % Runs[c]][`ANM_BEATS_W-1:0]) <
-                    RUNMAX);
-            sum += 32'(in_run_mem[c][(32'(in_run_rd[c]) + k) % Runs[c]][`ANM_BEATS_W-1:0]) + 1;
+          if (k < 32'(dut_run_fill[c])) begin
+            assert (32'(dut_run_mem[c][(32'(dut_run_rd[c])+k)%Runs[c]][`ANM_BEATS_W-1:0]) < RUNMAX);
+            sum += 32'(dut_run_mem[c][(32'(dut_run_rd[c])+k)%Runs[c]][`ANM_BEATS_W-1:0]) + 1;
           end
         end
-        if (in_run_fill[c] == '0) begin
-          assert (in_run_count[c] == '0);
+        if (dut_run_fill[c] == '0) begin
+          assert (dut_run_count[c] == '0);
         end else begin
-          assert (in_run_count[c] <= in_run_mem[c][in_run_rd[c]][`ANM_BEATS_W-1:0]);
+          assert (dut_run_count[c] <= dut_run_mem[c][dut_run_rd[c]][`ANM_BEATS_W-1:0]);
         end
         if (steady) begin
-          assert (sum - 32'(in_run_count[c]) == 32'(in_filled[c]) + 32'(rvc) +
-                  32'(sq_owed[c]) + 32'(ar_owed[c]));
+          assert (sum - 32'(dut_run_count[c]) == 32'(dut_filled[c]) + 32'(rvc) +
+                  32'(slave_owed[c]) + 32'(ar_owed[c]));
         end
-        if (rtrk[c]) begin
-          assert (rdone[c] < rbeats[c] && rbeats[c] != '0 && 32'(rbeats[c]) <= RUNMAX);
-          assert (rahead[c] == '0 || rdone[c] == '0);
-          assert (32'(owed[c]) >= 32'(rahead[c]) + 32'(rbeats[c]) - 32'(rdone[c]));
-          start = 32'(rahead[c]) - 32'(rdone[c]);
+        if (run_marked[c]) begin
+          assert (run_done[c] < run_beats[c] && run_beats[c] != '0 && 32'(run_beats[c]) <= RUNMAX);
+          assert (run_ahead[c] == '0 || run_done[c] == '0);
+          assert (32'(owed[c]) >= 32'(run_ahead[c]) + 32'(run_beats[c]) - 32'(run_done[c]));
+          start = 32'(run_ahead[c]) - 32'(run_done[c]);
           for (int j = 0; j < 4; j++) begin
-            if (j < 32'(in_out_count[c]) && j >= start && j < start + 32'(rbeats[c])) begin
-              assert (in_out_mem[c][(32'(in_out_rd[c]) + j) % 4][1] ==
-                      (j == start + 32'(rbeats[c]) - 1));
-              if (c == 0) assert (in_out_mem[0][(32'(in_out_rd[0]) + j) % 4][5:2] == rtag);
+            if (j < 32'(dut_out_count[c]) && j >= start && j < start + 32'(run_beats[c])) begin
+              assert (dut_out_mem[c][(32'(dut_out_rd[c]) + j) % 4][1] ==
+                      (j == start + 32'(run_beats[c]) - 1));
+              if (c == 0) assert (dut_out_mem[0][(32'(dut_out_rd[0])+j)%4][5:2] == run_tag);
             end
           end
-          if (in_pend[c] && q - 1 >= start && q - 1 < start + 32'(rbeats[c])) begin
-            assert (in_pend_last[c] == (q - 1 == start + 32'(rbeats[c]) - 1));
-            if (c == 0) assert (in_pend_tag == rtag);
+          if (dut_pend[c] && q - 1 >= start && q - 1 < start + 32'(run_beats[c])) begin
+            assert (dut_pend_last[c] == (q - 1 == start + 32'(run_beats[c]) - 1));
+            if (c == 0) assert (dut_pend_tag == run_tag);
           end
-          if (start + 32'(rbeats[c]) > q) begin
-            ahead = q - 32'(in_run_count[c]);
+          if (start + 32'(run_beats[c]) > q) begin
+            ahead = q - 32'(dut_run_count[c]);
             found = 1'b0;
             for (int k = 0; k < RunsMax; k++) begin
-              if (k < 32'(in_run_fill[c]) && ahead == start) begin
+              if (k < 32'(dut_run_fill[c]) && ahead == start) begin
                 found = 1'b1;
-                assert (32'(in_run_mem[c][(32'(in_run_rd[c]) + k) % Runs[c]][`ANM_BEATS_W-1:0]) ==
-                        32'(rbeats[c]) - 1);
+                assert (32'(dut_run_mem[c][(32'(dut_run_rd[c]) + k) % Runs[c]][`ANM_BEATS_W-1:0]) ==
+                        32'(run_beats[c]) - 1);
                 if (c == 0) begin
-                  assert (in_run_mem[0][(32'(in_run_rd[0]) + k) % Runs[0]][`ANM_BEATS_W+:`ANM_RTAG_W] == rtag);
+                  assert (dut_run_mem[0][(32'(dut_run_rd[0]) + k) % Runs[0]][`ANM_BEATS_W+:`ANM_RTAG_W] == run_tag);
                 end
               end
-              if (k < 32'(in_run_fill[c])) begin
-                ahead += 32'(in_run_mem[c][(32'(in_run_rd[c]) + k) % Runs[c]][`ANM_BEATS_W-1:0]) + 1;
+              if (k < 32'(dut_run_fill[c])) begin
+                ahead += 32'(dut_run_mem[c][(32'(dut_run_rd[c])+k)%Runs[c]][`ANM_BEATS_W-1:0]) + 1;
               end
             end
             assert (found);
@@ -802,38 +806,38 @@ module anm_axi_rd_formal #(
         end
 
         // Marked run on AR: in the pending AR, in the splitter, or done
-        if (atrk[c]) begin
+        if (run_on_ar[c]) begin
           int a;
           int pend_beats;
-          a = 32'(aahead[c]) - 32'(aissued[c]);
+          a = 32'(ar_ahead[c]) - 32'(ar_issued[c]);
           pend_beats = avc ? 32'(av_beats) : 0;
-          assert (32'(aissued[c]) < 32'(rbeats[c]) && rbeats[c] != '0);
-          assert (aahead[c] == '0 || aissued[c] == '0);
+          assert (32'(ar_issued[c]) < 32'(run_beats[c]) && run_beats[c] != '0);
+          assert (ar_ahead[c] == '0 || ar_issued[c] == '0);
           assert (a <= pend_beats);
           if (pend_beats > 0 && a <= 0) begin
-            assert (u_dut.araddr_reg[AddrW-1:0] == raddr[c] + AddrW'((0 - a) * BeatBytes));
-            assert (pend_beats - a <= 32'(rbeats[c]));
-            if (32'(rbeats[c]) + a - pend_beats != 0) begin
-              assert (in_busy[c] && 32'(in_sp_left[c]) == 32'(rbeats[c]) + a - pend_beats);
-              assert (in_sp_addr[c][AddrW-1:0] ==
-                      raddr[c] + AddrW'((pend_beats - a) * BeatBytes));
+            assert (u_dut.araddr_reg[AddrW-1:0] == run_addr[c] + AddrW'((0 - a) * BeatBytes));
+            assert (pend_beats - a <= 32'(run_beats[c]));
+            if (32'(run_beats[c]) + a - pend_beats != 0) begin
+              assert (dut_split_busy[c] && 32'(dut_split_left[c]) == 32'(run_beats[c]) + a - pend_beats);
+              assert (dut_split_addr[c][AddrW-1:0] ==
+                      run_addr[c] + AddrW'((pend_beats - a) * BeatBytes));
             end
           end else begin
             assert (a <= 0 || a == pend_beats);
-            assert (in_busy[c] && 32'(in_sp_left[c]) == 32'(rbeats[c]) + a - pend_beats);
-            assert (in_sp_addr[c][AddrW-1:0] == raddr[c] + AddrW'((pend_beats - a) * BeatBytes));
+            assert (dut_split_busy[c] && 32'(dut_split_left[c]) == 32'(run_beats[c]) + a - pend_beats);
+            assert (dut_split_addr[c][AddrW-1:0] == run_addr[c] + AddrW'((pend_beats - a) * BeatBytes));
           end
         end
-        assert (rtrk[c] || !atrk[c]);
-        if (rtrk[c]) begin
+        assert (run_marked[c] || !run_on_ar[c]);
+        if (run_marked[c]) begin
           int client_start;
           int ar_start;
-          client_start = 32'(rahead[c]) - 32'(rdone[c]);
-          ar_start = 32'(aahead[c]) - 32'(aissued[c]);
-          if (atrk[c]) begin
-            assert (client_start == ar_start + 32'(held[c]) + 32'(sq_owed[c]));
+          client_start = 32'(run_ahead[c]) - 32'(run_done[c]);
+          ar_start = 32'(ar_ahead[c]) - 32'(ar_issued[c]);
+          if (run_on_ar[c]) begin
+            assert (client_start == ar_start + 32'(held[c]) + 32'(slave_owed[c]));
           end else begin
-            assert (client_start + 32'(rbeats[c]) <= 32'(held[c]) + 32'(sq_owed[c]));
+            assert (client_start + 32'(run_beats[c]) <= 32'(held[c]) + 32'(slave_owed[c]));
           end
         end
       end
@@ -844,13 +848,14 @@ module anm_axi_rd_formal #(
   always_ff @(posedge clk) begin
     if (rst_n) begin
       c_limit_both : cover (32'(outstanding) == MAXO && out_fire[0] && out_fire[1]);
-      c_page : cover (ar_take[0] && atrk[0] && aahead[0] == '0 && aissued[0] != '0 &&
+      c_page :
+      cover (ar_take[0] && run_on_ar[0] && ar_ahead[0] == '0 && ar_issued[0] != '0 &&
                       araddr[11:0] == 12'h000);
       c_unwind_error : cover (unwind && err_valid && err_resp == `ANM_RESP_EXOKAY);
       c_slverr : cover (err_valid && err_resp == `ANM_RESP_SLVERR);
       c_decerr : cover (err_valid && err_resp == `ANM_RESP_DECERR);
       c_drained : cover (end_clear && dropped);
-      c_order : cover (out_fire[0] && out_data[0] && out_fire[1] && out_data[1]);
+      c_both_marked : cover (out_fire[0] && out_data[0] && out_fire[1] && out_data[1]);
     end
   end
 

@@ -1,9 +1,12 @@
-# Read master proof: no beat lost, duplicated or reordered, burst limit kept
+# Read master proof: beats in order, none lost, burst limit, reserved space,
+# error capture and unwinding, unbounded by k-induction, and its reach run
 
 FORMAL_JOBS += formal-axi_rd
 
 AXI_RD_FORMAL_DIR := $(BUILD_DIR)/formal/axi_rd
 
+# sby exits non-zero on a failed, undecided or timed-out proof and on a cover
+# not reached
 .PHONY: formal-axi_rd
 formal-axi_rd:
 	@mkdir -p $(AXI_RD_FORMAL_DIR)
