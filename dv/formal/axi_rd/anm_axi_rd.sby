@@ -1,9 +1,9 @@
-# Read master at MAX_OUTSTANDING 2, pools of 4 and 2 beats, run queues of 2,
-# bursts of at most 3 beats (CELL_BEATS 3, BURST_BEATS 2), runs of 1 to 6
-# beats and one-bit data. The prove task is unbounded: k-induction of depth 2
-# with the invariants of the harness. The reach task covers the burst limit
-# with both clients delivering, a page-crossing run, each error response, an
-# error during unwinding and a drained unwind.
+# Read master at MAX_OUTSTANDING 4, pools of 8 and 4 beats, run queues of 4
+# and 2, bursts of at most 4 beats (CELL_BEATS 4, BURST_BEATS 2), runs of 1
+# to 7 beats and one-bit data. The prove task is unbounded: k-induction of
+# depth 2 with the invariants of the harness. The reach task covers the burst
+# limit with both clients delivering, a page-crossing run, a run cut inside a
+# page, each error response, an error while unwinding and a drained unwind.
 
 [tasks]
 prove

@@ -11,14 +11,14 @@
 `include "anm_defs.vh"
 
 module anm_axi_rd_formal #(
-    parameter int POOL0  = 4,
-    parameter int POOL1  = 2,
-    parameter int MAXO   = 2,
-    parameter int RUNS0  = 2,
+    parameter int POOL0  = 8,
+    parameter int POOL1  = 4,
+    parameter int MAXO   = 4,
+    parameter int RUNS0  = 4,
     parameter int RUNS1  = 2,
-    parameter int CELL   = 3,
+    parameter int CELL   = 4,
     parameter int BURST  = 2,
-    parameter int RUNMAX = 6
+    parameter int RUNMAX = 7
 ) (
     input logic                   clk,
     // Free choices of the environment
@@ -47,7 +47,10 @@ module anm_axi_rd_formal #(
   localparam int BeatBytes = `ANM_DATA_W / 8;
   localparam int AddrW = 14;
   localparam int OutDepth = 4;
-  localparam int CntW = 6;
+  localparam int SlotW = (MAXO > 1) ? $clog2(MAXO) : 1;
+  localparam int BurstW = $clog2(2 * MAXO + 1);
+  localparam int PoolTop = (POOL0 > POOL1) ? POOL0 : POOL1;
+  localparam int CntW = $clog2(PoolTop + OutDepth + 2 + MAXO * CELL + CELL + RUNMAX);
   localparam logic [CntW-1:0] Store0 = CntW'(POOL0 + OutDepth);
   localparam logic [CntW-1:0] Store1 = CntW'(POOL1 + OutDepth);
 
@@ -79,7 +82,8 @@ module anm_axi_rd_formal #(
   assign job_clear = rst_n && (end_clear || (any_clear && idle && !unwind));
   wire                     flush = unwind || job_clear;
 
-  // Commands held until taken, runs of 1 to RUNMAX beats in the low 8 KB
+  // Commands held until taken, or withdrawn while unwinding. Runs of 1 to
+  // RUNMAX beats start in the low 8 KB.
   logic                    rd0_cmd_valid;
   logic                    rd0_cmd_ready;
   logic [ `ANM_ADDR_W-1:0] rd0_cmd_addr;
@@ -104,13 +108,13 @@ module anm_axi_rd_formal #(
       rd0_cmd_valid <= 1'b0;
       rd1_cmd_valid <= 1'b0;
     end else begin
-      if (!rd0_cmd_valid || rd0_cmd_ready) begin
+      if (!rd0_cmd_valid || rd0_cmd_ready || unwind) begin
         rd0_cmd_valid <= any_cmd0;
         rd0_cmd_addr  <= any_addr0;
         rd0_cmd_beats <= `ANM_BEATS_W'(any_beats0);
         rd0_cmd_tag   <= any_tag0;
       end
-      if (!rd1_cmd_valid || rd1_cmd_ready) begin
+      if (!rd1_cmd_valid || rd1_cmd_ready || unwind) begin
         rd1_cmd_valid <= any_cmd1;
         rd1_cmd_addr  <= any_addr1;
         rd1_cmd_beats <= `ANM_BEATS_W'(any_beats1);
@@ -212,26 +216,26 @@ module anm_axi_rd_formal #(
 
   // Slave: burst lengths and addresses per ID in AR order, IDs interleave
   // freely on R, any response on any beat
-  logic [      2:0]           slave_len                                       [2][MAXO];
-  logic [AddrW-1:0]           slave_addr                                      [2][MAXO];
-  logic [      1:0][     1:0] slave_head;
-  logic [      1:0][     1:0] slave_tail;
-  logic [      1:0][     2:0] slave_count;
-  logic [      1:0][     2:0] slave_beat;
-  logic [      1:0][CntW-1:0] slave_owed;
-  logic [      1:0]           slave_bad;
-  logic [      2:0]           slave_bursts;
+  logic [       2:0]             slave_len                                       [2][MAXO];
+  logic [ AddrW-1:0]             slave_addr                                      [2][MAXO];
+  logic [       1:0][ SlotW-1:0] slave_head;
+  logic [       1:0][ SlotW-1:0] slave_tail;
+  logic [       1:0][BurstW-1:0] slave_count;
+  logic [       1:0][       2:0] slave_beat;
+  logic [       1:0][  CntW-1:0] slave_owed;
+  logic [       1:0]             slave_bad;
+  logic [BurstW-1:0]             slave_bursts;
 
-  wire                        ar_fire = arvalid && any_arready;
-  wire                        ar_id = (arid == `ANM_ARID_SNAP);
-  wire  [ CntW-1:0]           ar_beats = CntW'(arlen) + 1'b1;
-  wire                        r_pick = any_r_id;
-  wire                        r_fire = rvalid && rready;
-  wire  [      2:0]           r_len = slave_len[r_pick][slave_head[r_pick]];
-  wire  [AddrW-1:0]           r_addr = slave_addr[r_pick][slave_head[r_pick]];
-  wire                        r_bad = (rresp != `ANM_RESP_OKAY);
+  wire                           ar_fire = arvalid && any_arready;
+  wire                           ar_id = (arid == `ANM_ARID_SNAP);
+  wire  [  CntW-1:0]             ar_beats = CntW'(arlen) + 1'b1;
+  wire                           r_pick = any_r_id;
+  wire                           r_fire = rvalid && rready;
+  wire  [       2:0]             r_len = slave_len[r_pick][slave_head[r_pick]];
+  wire  [ AddrW-1:0]             r_addr = slave_addr[r_pick][slave_head[r_pick]];
+  wire                           r_bad = (rresp != `ANM_RESP_OKAY);
 
-  assign rvalid = rst_n && any_r_valid && (slave_count[r_pick] != 3'd0);
+  assign rvalid = rst_n && any_r_valid && (slave_count[r_pick] != '0);
   assign rid    = r_pick ? `ANM_ARID_SNAP : `ANM_ARID_CUBE;
   assign rlast  = (slave_beat[r_pick] == r_len);
   assign rresp  = any_r_resp;
@@ -258,17 +262,17 @@ module anm_axi_rd_formal #(
         if (push) begin
           slave_len[id][slave_tail[id]] <= arlen[2:0];
           slave_addr[id][slave_tail[id]] <= araddr[AddrW-1:0];
-          slave_tail[id] <= (32'(slave_tail[id]) == MAXO - 1) ? '0 : slave_tail[id] + 2'd1;
+          slave_tail[id] <= (32'(slave_tail[id]) == MAXO - 1) ? '0 : slave_tail[id] + 1'b1;
         end
-        if (pop) slave_head[id] <= (32'(slave_head[id]) == MAXO - 1) ? '0 : slave_head[id] + 2'd1;
+        if (pop) slave_head[id] <= (32'(slave_head[id]) == MAXO - 1) ? '0 : slave_head[id] + 1'b1;
         if (beat) begin
           slave_beat[id] <= rlast ? '0 : slave_beat[id] + 3'd1;
           slave_bad[id]  <= !rlast && (slave_bad[id] || r_bad);
         end
-        slave_count[id] <= slave_count[id] + 3'(push) - 3'(pop);
+        slave_count[id] <= slave_count[id] + BurstW'(push) - BurstW'(pop);
         slave_owed[id]  <= slave_owed[id] + (push ? ar_beats : '0) - CntW'(beat);
       end
-      slave_bursts <= slave_bursts + 3'(ar_fire) - 3'(r_fire && rlast);
+      slave_bursts <= slave_bursts + BurstW'(ar_fire) - BurstW'(r_fire && rlast);
     end
   end
 
@@ -537,18 +541,18 @@ module anm_axi_rd_formal #(
   logic [1:0][1:0] dut_out_rd;
   logic [1:0][1:0] dut_out_wr;
   logic [1:0][3:0][`ANM_RTAG_W+1:0] dut_out_mem;
-  logic [1:0][3:0] dut_run_fill;
-  logic [1:0][1:0] dut_run_rd;
-  logic [1:0][1:0] dut_run_wr;
+  logic [1:0][7:0] dut_run_fill;
+  logic [1:0][7:0] dut_run_rd;
+  logic [1:0][7:0] dut_run_wr;
   logic [1:0][RunsMax-1:0][`ANM_RTAG_W+`ANM_BEATS_W-1:0] dut_run_mem;
   logic [1:0] dut_split_busy;
   logic [1:0][`ANM_ADDR_W-1:0] dut_split_addr;
   logic [1:0][`ANM_BEATS_W-1:0] dut_split_left;
   logic [1:0][4:0] dut_split_len;
   logic [1:0] dut_split_last;
-  logic [1:0][3:0] dut_addr_count;
-  logic [1:0][1:0] dut_addr_rd;
-  logic [1:0][1:0] dut_addr_wr;
+  logic [1:0][7:0] dut_addr_count;
+  logic [1:0][7:0] dut_addr_rd;
+  logic [1:0][7:0] dut_addr_wr;
   logic [1:0][MAXO-1:0][`ANM_ADDR_W-1:0] dut_addr_mem;
   logic [1:0] dut_err_seen;
 
@@ -597,12 +601,12 @@ module anm_axi_rd_formal #(
       dut_out_mem[0][j] = u_dut.u_buf0.u_out.g_flops.mem[j];
       dut_out_mem[1][j] = {4'd0, u_dut.u_buf1.u_out.g_flops.mem[j][1:0]};
     end
-    dut_run_fill[0] = 4'(u_dut.u_buf0.u_runs.g_flops.count_reg);
-    dut_run_fill[1] = 4'(u_dut.u_buf1.u_runs.g_flops.count_reg);
-    dut_run_rd[0]   = 2'(u_dut.u_buf0.u_runs.g_flops.rd_ptr_reg);
-    dut_run_rd[1]   = 2'(u_dut.u_buf1.u_runs.g_flops.rd_ptr_reg);
-    dut_run_wr[0]   = 2'(u_dut.u_buf0.u_runs.g_flops.wr_ptr_reg);
-    dut_run_wr[1]   = 2'(u_dut.u_buf1.u_runs.g_flops.wr_ptr_reg);
+    dut_run_fill[0] = 8'(u_dut.u_buf0.u_runs.g_flops.count_reg);
+    dut_run_fill[1] = 8'(u_dut.u_buf1.u_runs.g_flops.count_reg);
+    dut_run_rd[0]   = 8'(u_dut.u_buf0.u_runs.g_flops.rd_ptr_reg);
+    dut_run_rd[1]   = 8'(u_dut.u_buf1.u_runs.g_flops.rd_ptr_reg);
+    dut_run_wr[0]   = 8'(u_dut.u_buf0.u_runs.g_flops.wr_ptr_reg);
+    dut_run_wr[1]   = 8'(u_dut.u_buf1.u_runs.g_flops.wr_ptr_reg);
     dut_run_mem     = '0;
     for (int j = 0; j < RUNS0; j++) dut_run_mem[0][j] = u_dut.u_buf0.u_runs.g_flops.mem[j];
     for (int j = 0; j < RUNS1; j++) begin
@@ -618,12 +622,12 @@ module anm_axi_rd_formal #(
     dut_split_len[1]  = u_dut.u_split1.len_reg;
     dut_split_last[0] = u_dut.u_split0.last_reg;
     dut_split_last[1] = u_dut.u_split1.last_reg;
-    dut_addr_count[0] = 4'(u_dut.u_addr0.g_flops.count_reg);
-    dut_addr_count[1] = 4'(u_dut.u_addr1.g_flops.count_reg);
-    dut_addr_rd[0]    = 2'(u_dut.u_addr0.g_flops.rd_ptr_reg);
-    dut_addr_rd[1]    = 2'(u_dut.u_addr1.g_flops.rd_ptr_reg);
-    dut_addr_wr[0]    = 2'(u_dut.u_addr0.g_flops.wr_ptr_reg);
-    dut_addr_wr[1]    = 2'(u_dut.u_addr1.g_flops.wr_ptr_reg);
+    dut_addr_count[0] = 8'(u_dut.u_addr0.g_flops.count_reg);
+    dut_addr_count[1] = 8'(u_dut.u_addr1.g_flops.count_reg);
+    dut_addr_rd[0]    = 8'(u_dut.u_addr0.g_flops.rd_ptr_reg);
+    dut_addr_rd[1]    = 8'(u_dut.u_addr1.g_flops.rd_ptr_reg);
+    dut_addr_wr[0]    = 8'(u_dut.u_addr0.g_flops.wr_ptr_reg);
+    dut_addr_wr[1]    = 8'(u_dut.u_addr1.g_flops.wr_ptr_reg);
     for (int j = 0; j < MAXO; j++) begin
       dut_addr_mem[0][j] = u_dut.u_addr0.g_flops.mem[j];
       dut_addr_mem[1][j] = u_dut.u_addr1.g_flops.mem[j];
@@ -674,7 +678,7 @@ module anm_axi_rd_formal #(
         assert (32'(slave_tail[c]) == (32'(slave_head[c]) + 32'(slave_count[c])) % MAXO);
         assert (32'(dut_addr_count[c]) <= MAXO && 32'(dut_addr_rd[c]) < MAXO);
         assert (32'(dut_addr_wr[c]) == (32'(dut_addr_rd[c]) + 32'(dut_addr_count[c])) % MAXO);
-        assert (dut_addr_count[c] == 4'(slave_count[c]) + 4'(avc));
+        assert (32'(dut_addr_count[c]) == 32'(slave_count[c]) + 32'(avc));
         sum = 0;
         for (int i = 0; i < MAXO; i++) begin
           if (i < 32'(slave_count[c])) begin
@@ -851,6 +855,9 @@ module anm_axi_rd_formal #(
       c_page :
       cover (ar_take[0] && run_on_ar[0] && ar_ahead[0] == '0 && ar_issued[0] != '0 &&
                       araddr[11:0] == 12'h000);
+      c_cut :
+      cover (ar_take[0] && run_on_ar[0] && ar_ahead[0] == '0 && ar_issued[0] != '0 &&
+                     araddr[11:0] != 12'h000);
       c_unwind_error : cover (unwind && err_valid && err_resp == `ANM_RESP_EXOKAY);
       c_slverr : cover (err_valid && err_resp == `ANM_RESP_SLVERR);
       c_decerr : cover (err_valid && err_resp == `ANM_RESP_DECERR);
