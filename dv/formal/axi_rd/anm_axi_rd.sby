@@ -1,27 +1,31 @@
 # Read master at MAX_OUTSTANDING 4, pools of 8 and 4 beats, run queues of 4
 # and 2, bursts of at most 4 beats (CELL_BEATS 4, BURST_BEATS 2), runs of 1
-# to 7 beats and one-bit data. The prove task is unbounded: k-induction of
-# depth 2 with the invariants of the harness. The reach task covers the burst
+# to 7 beats and one-bit data. The proof tasks are unbounded: k-induction of
+# depth 2 with the invariants of the harness. The cover tasks reach the burst
 # limit with both clients delivering, a page-crossing run, a run cut inside a
 # page, each error response, an error while unwinding and a drained unwind.
+# The wide tasks take MAX_OUTSTANDING 8 and pools of 8 beats each.
 
 [tasks]
-prove
-reach
+prove proof
+reach cover
+prove_wide proof wide
+reach_wide cover wide
 
 [options]
-prove: mode prove
-prove: depth 2
-reach: mode cover
-reach: depth 16
+proof: mode prove
+proof: depth 2
+cover: mode cover
+cover: depth 16
 timeout 900
 
 [engines]
-prove: smtbmc bitwuzla
-reach: smtbmc yices
+proof: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
-read_slang -I rtl rtl/anm_fifo.v rtl/anm_ram_sp.v rtl/anm_ram_1r1w.v rtl/anm_axi_split.v rtl/anm_axi_rd_buf.v rtl/anm_axi_rd.v anm_axi_rd_formal.sv --top anm_axi_rd_formal
+~wide: read_slang -I rtl rtl/anm_fifo.v rtl/anm_ram_sp.v rtl/anm_ram_1r1w.v rtl/anm_axi_split.v rtl/anm_axi_rd_buf.v rtl/anm_axi_rd.v anm_axi_rd_formal.sv --top anm_axi_rd_formal
+wide: read_slang -I rtl rtl/anm_fifo.v rtl/anm_ram_sp.v rtl/anm_ram_1r1w.v rtl/anm_axi_split.v rtl/anm_axi_rd_buf.v rtl/anm_axi_rd.v anm_axi_rd_formal.sv --top anm_axi_rd_formal -G MAXO=8 -G POOL0=8 -G POOL1=8
 prep -top anm_axi_rd_formal
 
 [files]

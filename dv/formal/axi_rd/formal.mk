@@ -12,3 +12,13 @@ formal-axi_rd:
 	@mkdir -p $(AXI_RD_FORMAL_DIR)
 	TMPDIR=/tmp sby -f -d $(AXI_RD_FORMAL_DIR)/prove dv/formal/axi_rd/anm_axi_rd.sby prove
 	TMPDIR=/tmp sby -f -d $(AXI_RD_FORMAL_DIR)/reach dv/formal/axi_rd/anm_axi_rd.sby reach
+
+# The same proof at eight outstanding bursts, a few minutes longer, kept out
+# of the default proof list
+AXI_RD_WIDE_DIR := $(BUILD_DIR)/formal/axi_rd_wide
+
+.PHONY: formal-axi_rd-wide
+formal-axi_rd-wide:
+	@mkdir -p $(AXI_RD_WIDE_DIR)
+	TMPDIR=/tmp sby -f -d $(AXI_RD_WIDE_DIR)/prove dv/formal/axi_rd/anm_axi_rd.sby prove_wide
+	TMPDIR=/tmp sby -f -d $(AXI_RD_WIDE_DIR)/reach dv/formal/axi_rd/anm_axi_rd.sby reach_wide
