@@ -98,6 +98,13 @@ def synthesize(job, scene, rng):
             + 1j * rng.standard_normal((looks, rows, length, 1))) / math.sqrt(2)
     field = amplitude * gain * steer
 
+    for region in scene.get("clutter", []):
+        d_low, d_high = region.get("d", [0, rows - 1])
+        r_low, r_high = region.get("r", [0, length - 1])
+        scale = 10.0 ** (region.get("gain_db", 10.0) / 20.0)
+        for look in region.get("looks", range(looks)):
+            field[look, d_low:d_high + 1, r_low:r_high + 1] *= scale
+
     for target in scene.get("targets", []):
         snr = 10.0 ** (target.get("snr_db", 20.0) / 10.0)
         target_looks = target.get("looks", list(range(looks)))
@@ -379,6 +386,7 @@ def job_cycles(job, cfg, detections):
 #
 # A job holds any Job field plus:
 #   scene        noise_mean (map LSBs), targets [{d, r, snr_db, looks, model}],
+#                clutter [{d: [first, last], r: [first, last], gain_db, looks}],
 #                saturate [[d, r, looks...]], zero [[d, r, looks...]],
 #                zero_rows [[look, d]], row_constant [[d, I, looks...]],
 #                constant [[d, r, I, looks...]], fill [[d, r, I, Q, looks...]],

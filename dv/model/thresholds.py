@@ -26,7 +26,8 @@ def solve(pfa_of, target):
     low = 1e-9
     if pfa_of(low) < target:
         return 0.0
-    return optimize.brentq(lambda t: math.log(pfa_of(t)) - math.log(target),
+    # Cancellation can leave a far tail at zero or just below it
+    return optimize.brentq(lambda t: math.log(max(pfa_of(t), 1e-300)) - math.log(target),
                            low, T_LIMIT, xtol=1e-10, rtol=1e-12, maxiter=200)
 
 

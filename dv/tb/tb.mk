@@ -51,3 +51,4 @@ top-%: $(TOP_CASES)/%/generated
 
 include dv/tb/verilator.mk
 include dv/tb/release.mk
+include dv/tests/random.mk
