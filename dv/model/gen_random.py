@@ -407,6 +407,9 @@ def settle(spec, prof, changes):
     budget = prof["records"]
     timeouts = {}
     for index, (job, result) in enumerate(zip(spec["jobs"], case.results)):
+        if result.cfg_err:
+            raise SystemExit("%s job %d fails the config checks (%03X)"
+                             % (spec["name"], index, result.cfg_err))
         found = len(result.detections) + (result.overflow and am.MAX_CAP)
         if found > budget:
             cap = rng.randint(1, budget)
