@@ -352,10 +352,15 @@ def draw_steps(rng, count):
             steps.append({"op": "raw", "line": "CFG %s %d" % (key, value)})
             changes.append((key, value))
 
-    # Idle at the end, and only JOB_END raised
+    # Idle at the end, an empty result queue, and only JOB_END raised
     steps += [
         {"op": "read", "addr": "STATUS", "value": 0, "mask": "0x77F"},
         {"op": "read", "addr": "OUTSTANDING", "value": 0},
+        {"op": "read", "addr": "RESULT_STATUS", "value": 0},
+        {"op": "read", "addr": "RESULT_TAG", "value": 0},
+        {"op": "read", "addr": "RESULT_RECORDS", "value": 0},
+        {"op": "read", "addr": "RESULT_SAT", "value": 0},
+        {"op": "raw", "line": "WE %04X %08X" % (am.REG_CTRL, am.CTRL_POP)},
         {"op": "read", "addr": "IRQ_STATUS", "value": am.IRQ_JOB_END, "mask": 7},
         {"op": "write", "addr": "IRQ_STATUS", "value": 7},
         {"op": "read", "addr": "IRQ_STATUS", "value": 0, "mask": 7},
@@ -424,6 +429,12 @@ def settle(spec, prof, changes):
         if step["op"] == "result":
             step["timeout"] = timeouts[step["job"]]
     spec["steps"] = delta_pushes(rng, spec)
+
+    # A watchdog budget far above any job's length must never expire
+    extra = random.Random(spec["name"] + ":watchdog")
+    if extra.random() < 0.4:
+        budget = min(2 * max(timeouts.values()), am.WORD_MAX)
+        spec["steps"].insert(1, {"op": "watchdog", "cycles": budget})
 
 
 def delta_pushes(rng, spec):

@@ -36,8 +36,9 @@ define random_case
 	@echo "top $(notdir $(2)): $$(cat $(2)/result)"
 endef
 
+# The case seed also seeds the simulation, so the memory model's stalls differ
 $(addprefix top-,$(RANDOM_NAMES)): top-%:
-	$(call random_case,$*,$(TOP_OUT)/$*,$(call sim_run,$(TOP_TB_F),tb_anm_cfar,$(TOP_SEED),+case=$(TOP_OUT)/$*/case))
+	$(call random_case,$*,$(TOP_OUT)/$*,$(call sim_run,$(TOP_TB_F),tb_anm_cfar,$(call random_seed,$*),+case=$(TOP_OUT)/$*/case))
 
 $(addprefix top-,$(addsuffix -random,$(RANDOM_NAMES))): top-%-random:
-	$(call random_case,$*,$(TOP_OUT)/$*-random,$(call sim_run_random,$(TOP_TB_F),tb_anm_cfar,$(TOP_SEED),+case=$(TOP_OUT)/$*-random/case,anm_cfar))
+	$(call random_case,$*,$(TOP_OUT)/$*-random,$(call sim_run_random,$(TOP_TB_F),tb_anm_cfar,$(call random_seed,$*),+case=$(TOP_OUT)/$*-random/case,anm_cfar))
