@@ -1,7 +1,8 @@
 # Constrained-random top-level cases. gen_random.py draws a whole case from a
 # seed, and the case then runs like a hand-written one. The CI seeds run in
 # make test, the long list with make random-long. make top-rnd_ci_N reruns one
-# seed and make top-rnd_ci_N-random runs it from a random start state.
+# seed, top-rnd_ci_N-random runs it from a random start state and
+# vlt-top-rnd_ci_N under Verilator. The drawn JSON stays beside the results.
 
 RANDOM_SEED_DIR := dv/tests/cases/random
 random_seeds = $(shell sed -e 's/#.*//' $(RANDOM_SEED_DIR)/$(1).seeds)
@@ -42,3 +43,14 @@ $(addprefix top-,$(RANDOM_NAMES)): top-%:
 
 $(addprefix top-,$(addsuffix -random,$(RANDOM_NAMES))): top-%-random:
 	$(call random_case,$*,$(TOP_OUT)/$*-random,$(call sim_run_random,$(TOP_TB_F),tb_anm_cfar,$(call random_seed,$*),+case=$(TOP_OUT)/$*-random/case,anm_cfar))
+
+# Under Verilator from a random start state, with line coverage
+.PHONY: test-random-verilator $(addprefix vlt-top-,$(RANDOM_NAMES))
+
+$(addprefix vlt-top-,$(RANDOM_NAMES)): vlt-top-%: $(VLT_TOP_BIN)
+	$(call random_case,$*,$(VLT_TOP_DIR)/$*,$(VLT_TOP_BIN) +case=$(VLT_TOP_DIR)/$*/case \
+	  +verilator+seed+$(call random_seed,$*) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(VLT_TOP_DIR)/$*/coverage.dat)
+
+test-random-verilator: $(addprefix vlt-top-,$(RANDOM_CI))
+	@$(PYTHON) dv/tb/summarize.py $(VLT_TOP_DIR) $(RANDOM_CI)
