@@ -1,56 +1,39 @@
 # Constrained-random top-level cases. gen_random.py draws a whole case from a
-# seed, and the case then runs like a hand-written one. The CI seeds run in
-# make test, the long list with make random-long. make top-rnd_ci_N reruns one
-# seed, top-rnd_ci_N-random runs it from a random start state and
-# vlt-top-rnd_ci_N under Verilator. The drawn JSON stays beside the results.
+# seed into a JSON under the build folder, and the case then runs like a
+# hand-written one: the CI seeds join the case list of make test, so each runs
+# in the simulator from X and under Verilator from a random start state with
+# coverage on. The long list runs with make random-long, outside CI.
 
 RANDOM_SEED_DIR := dv/tests/cases/random
+RANDOM_JSON := $(BUILD_DIR)/random-json
 random_seeds = $(shell sed -e 's/#.*//' $(RANDOM_SEED_DIR)/$(1).seeds)
 RANDOM_CI := $(addprefix rnd_ci_,$(call random_seeds,ci))
 RANDOM_LONG := $(addprefix rnd_long_,$(call random_seeds,long))
-RANDOM_NAMES := $(RANDOM_CI) $(RANDOM_LONG)
 
-TOP_TESTS += test-random
+TOP_CASE_NAMES += $(RANDOM_CI)
 
-.PHONY: test-random test-random-start random-long
-.PHONY: $(addprefix top-,$(RANDOM_NAMES) $(addsuffix -random,$(RANDOM_NAMES)))
+.PHONY: test-random random-long
 
+# make test-random reruns only the CI seeds, make top-rnd_ci_N one of them
 test-random: $(addprefix top-,$(RANDOM_CI))
-	@$(PYTHON) dv/tb/summarize.py $(TOP_OUT) $(RANDOM_CI)
-
-test-random-start: $(addprefix top-,$(addsuffix -random,$(RANDOM_CI)))
-	@$(PYTHON) dv/tb/summarize.py $(TOP_OUT) $(addsuffix -random,$(RANDOM_CI))
+	@$(PYTHON) dv/scripts/summarize.py --runs $(TOP_OUT) $(RANDOM_CI)
 
 random-long: $(addprefix top-,$(RANDOM_LONG))
-	@$(PYTHON) dv/tb/summarize.py $(TOP_OUT) $(RANDOM_LONG)
+	@$(PYTHON) dv/scripts/summarize.py --runs $(TOP_OUT) $(RANDOM_LONG)
 
-# $(call random_case,NAME,OUTDIR,SIMULATION): draw the case, generate it, run it
+# rnd_PROFILE_SEED.json; the drawn JSON is kept so a failing seed can be rerun alone
 random_profile = $(word 2,$(subst _, ,$(1)))
 random_seed = $(word 3,$(subst _, ,$(1)))
-define random_case
-	@rm -rf $(2)
-	@mkdir -p $(2)/case
-	@if $(PYTHON) dv/model/gen_random.py $(call random_seed,$(1)) --profile $(call random_profile,$(1)) \
-	  -o $(2)/$(1).json > $(2)/gen.log 2>&1 && \
-	  $(PYTHON) dv/model/gen_case.py $(2)/$(1).json $(2)/case >> $(2)/gen.log 2>&1 && \
-	  $(3) > $(2)/sim.log 2>&1; then echo pass > $(2)/result; else echo fail > $(2)/result; fi
-	@echo "top $(notdir $(2)): $$(cat $(2)/result)"
-endef
 
-# The case seed also seeds the simulation, so the memory model's stalls differ
-$(addprefix top-,$(RANDOM_NAMES)): top-%:
-	$(call random_case,$*,$(TOP_OUT)/$*,$(call sim_run,$(TOP_TB_F),tb_anm_cfar,$(call random_seed,$*),+case=$(TOP_OUT)/$*/case))
+$(RANDOM_JSON)/rnd_%.json: dv/model/gen_random.py $(MODEL_DEPS)
+	@mkdir -p $(@D)
+	$(PYTHON) dv/model/gen_random.py $(call random_seed,rnd_$*) --profile $(call random_profile,rnd_$*) -o $@
 
-$(addprefix top-,$(addsuffix -random,$(RANDOM_NAMES))): top-%-random:
-	$(call random_case,$*,$(TOP_OUT)/$*-random,$(call sim_run_random,$(TOP_TB_F),tb_anm_cfar,$(call random_seed,$*),+case=$(TOP_OUT)/$*-random/case,anm_cfar))
+# The shorter stem makes make take this rule ahead of the one for case files
+$(TOP_CASES)/rnd_%/generated: $(RANDOM_JSON)/rnd_%.json $(MODEL_DEPS)
+	@rm -rf $(@D)
+	@mkdir -p $(@D)/case
+	@if $(PYTHON) $(TOP_GEN) $< $(@D)/case > $(@D)/gen.log 2>&1; \
+	  then echo pass > $@; else echo fail > $@; fi
 
-# Under Verilator from a random start state, with line coverage
-.PHONY: test-random-verilator $(addprefix vlt-top-,$(RANDOM_NAMES))
-
-$(addprefix vlt-top-,$(RANDOM_NAMES)): vlt-top-%: $(VLT_TOP_BIN)
-	$(call random_case,$*,$(VLT_TOP_DIR)/$*,$(VLT_TOP_BIN) +case=$(VLT_TOP_DIR)/$*/case \
-	  +verilator+seed+$(call random_seed,$*) +verilator+rand+reset+2 \
-	  +verilator+coverage+file+$(VLT_TOP_DIR)/$*/coverage.dat)
-
-test-random-verilator: $(addprefix vlt-top-,$(RANDOM_CI))
-	@$(PYTHON) dv/tb/summarize.py $(VLT_TOP_DIR) $(RANDOM_CI)
+.PRECIOUS: $(RANDOM_JSON)/rnd_%.json $(TOP_CASES)/rnd_%/generated
