@@ -41,7 +41,10 @@ help:
 	@echo "make coverage  line, branch and cover-point figures of the test runs"
 	@echo "make elab      synthesis read of the whole design (latches, loops, drivers)"
 	@echo "make formal    SymbiYosys proofs"
-	@echo "make pnr       layout and equivalence of every unit"
+	@echo "make pnr       layout and equivalence of every unit, full-size synthesis, gate-level run"
+	@echo "make gate      one top-level case on the synthesized netlist"
+	@echo "make random-long  the long constrained-random regression (release)"
+	@echo "make test-full-frame  one frame at the full size of the shipped build (release)"
 	@echo "make mutants   planted-fault runs"
 	@echo "make ci        what CI runs, with a summary of the steps"
 

@@ -284,3 +284,83 @@ gather, axi_wr    gw_req_*,        Write request (address, beats), then its beat
 gather, regs      record_count,    Sampled by regs at job end
                   overflow
 ================  ===============  =================================================
+
+
+Verification
+============
+
+The block is checked from the specification by a transaction-level model that
+generates every top-level case and its expected memory image, by unit
+testbenches for regs, axi_rd, winsum, os and gather, by bound checkers that run
+in every simulation, and by the proofs below. How the cases map onto the
+features is in ``doc/verification_plan.rst``.
+
+The proofs run with ``make formal``, which fails on a failed, undecided or
+timed-out proof and on a cover or reach goal that is not met. Each proof runs
+at a reduced size set by parameters of the same RTL, and every property it
+proves is also a concurrent assertion in the unit's bound checker, so the
+simulator checks it at full size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 16 30 12
+
+   * - Target
+     - Property
+     - Mode
+     - Size
+     - Wall time, two cores
+   * - formal-axi_rd
+     - No beat lost, duplicated or reordered, bursts cover each run, at most
+       the limit outstanding, no burst without reserved space, first error of
+       each burst reported, unwind drops every beat and drains
+     - Unbounded, k-induction of depth 2
+     - 4 outstanding bursts, pools of 8 and 4 beats, bursts of up to 4 beats,
+       runs of 1 to 7 beats
+     - 49 to 95 s
+   * - formal-axi_rd-wide
+     - The same
+     - Unbounded, k-induction of depth 2
+     - 8 outstanding bursts, pools of 8 beats each
+     - 159 s
+   * - formal-rowbuf
+     - No slot still in use is written by another fill index, every step reads
+       its own filled window, a finished frame leaves every slot free
+     - Unbounded, k-induction of depth 4
+     - 8 slots, any legal job with 1 to 4 looks, R up to 16, D up to 12,
+       W up to 3, clear, restart and unwind at any time
+     - 78 s
+   * - formal-ctl
+     - Every job ends within the bound of the interface specification
+       (section Job-end bound), for DONE, CONFIG, BUS, ABORTED and TIMEOUT
+     - Unbounded, k-induction of depth 4 (depth 3 for DONE)
+     - MAX_RANGE 4, MAX_DOPPLER 3, copy of 32 and 64 entries, C = 2, A = 4,
+       E = 4 and a drain of 4 cycles
+     - 174 s
+   * - formal-winsum
+     - Each running sum of one look equals the recomputed window sum, with
+       guard exclusion, edge counts and censoring
+     - Unbounded, PDR
+     - Tr up to 2, Gr up to 1, R up to 8, 2-bit cells
+     - 359 s
+   * - formal-os
+     - The sorted window stays sorted and holds exactly the window's cells
+     - Unbounded, k-induction of depth 3
+     - 9 slots (Tr up to 3, Gr up to 1), 3-bit values
+     - 18 s
+
+The times were taken with the proofs pinned to two cores of a machine that was
+busy with other work, so they are upper figures. ``make formal`` runs the
+proofs side by side and took 155 s in all on two cores. The wide read-master
+proof is kept out of ``make formal`` for its run time. At the shipped limit of
+16 bursts the induction step of the read-master proof did not finish within 45
+minutes, although its cover reaches 16 bursts outstanding with both clients
+delivering.
+
+Two limits of the proofs are worth knowing. The row buffer proof tracks which
+fill index owns each slot, not the data in it, so data through the row buffer
+is checked by the top-level cases alone. The DONE bound is proved against fixed
+response times C, A and E of the read path and the map writes. For other
+values the formula is checked in simulation, where the sequencer's checker
+measures C, A, E and the drain time of every job and compares its end with the
+bound.
