@@ -61,12 +61,14 @@ feature of the interface specification. Every case also runs every checker in
      - Cover points
    * - APB access rules, register map, ID, interrupts
      - every case (each script reads and checks registers), ca_two_look
-       (interrupt), ca_config_error
+       (interrupt), ca_config_error, err_irq_timing, err_meet_races
      - test-regs
      -
      -
    * - Job queue, result queue, halt and resume
-     - ca_back_to_back, ca_five_jobs_no_pop, ca_queue_full, ca_config_error
+     - ca_back_to_back, ca_five_jobs_no_pop, ca_queue_full, ca_config_error,
+       err_meet_ctrl, err_meet_races, every random seed (up to four jobs
+       queued)
      - test-regs
      -
      - c_jobq_full, c_push_refused
@@ -76,43 +78,51 @@ feature of the interface specification. Every case also runs every checker in
      -
      -
    * - Config checks
-     - ca_config_error, ca_queue_full
+     - ca_config_error, ca_queue_full, cfg_looks, cfg_range, cfg_doppler,
+       cfg_window, cfg_spans, cfg_est_fuse, cfg_osk, cfg_cap, cfg_align,
+       cfg_stride, cfg_multi
      - test-regs
      -
      - c_end_config, c_cfg_* (one per bit)
-   * - Integration, rounding and saturation
-     - every case, ca_saturating_map, ca_saturated_run
+   * - Integration, rounding, channel mask and saturation
+     - every case, ca_saturating_map, ca_saturated_run, dir_round_even,
+       dir_channel_masks, random seeds (masks and shifts drawn)
      -
      -
      -
    * - Fill order, bursts, 4 KB splits, read limit
      - ca_range_stride, ca_snapshot_4k, throughput_cell_runs,
-       throughput_packed
+       throughput_packed, random seeds (bases and strides drawn),
+       dir_full_frame (``make test-full-frame``)
      - test-axi_rd
      - formal-axi_rd
      -
    * - Row buffer and Doppler wrap
-     - ca_doppler_wrap, ca_one_row, ca_back_to_back, ca_doppler_shapes
+     - ca_doppler_wrap, ca_one_row, ca_back_to_back, ca_doppler_shapes,
+       dir_wide_* (W = 11), dir_full_frame
      -
      - formal-rowbuf
      -
    * - Window sums and range edges
-     - ca_range_edges, ca_doppler_wrap, ca_thesis
+     - ca_range_edges, ca_doppler_wrap, ca_thesis, dir_wide_*
      - test-winsum
      - formal-winsum
      -
    * - CA, GO, SO, WCA and CC estimators
-     - ca_one_look, est_go_so, est_wca, est_cc, ca_thesis
+     - ca_one_look, est_go_so, est_wca, est_cc, ca_thesis, est_thesis_go_so,
+       dir_wide_so, dir_wide_wca, dir_wide_cc, random seeds
      - test-winsum
      -
      - cg_job (estimator bins)
    * - OS and CMLD estimators
-     - est_os_cmld, est_pooled
+     - est_os_cmld, est_pooled, est_thesis_os_cmld, dir_wide_os,
+       dir_wide_cmld, random seeds
      - test-os
      - formal-os
      - cg_job (estimator bins)
    * - Fusion, k-of-L and pooled
-     - ca_two_look, ca_rows_and_looks, ca_saturating_map, est_pooled
+     - ca_two_look, ca_rows_and_looks, ca_saturating_map, est_pooled,
+       dir_wide_ca_pooled, dir_wide_go_kofl, random seeds
      -
      -
      - cg_job (estimator by looks by fusion)
@@ -137,27 +147,33 @@ feature of the interface specification. Every case also runs every checker in
      -
      - c_cap_reached, c_cap_exceeded
    * - Records and snapshots, 4 KB crossing
-     - ca_snapshot_4k, ca_write_backpressure, ca_two_look
+     - ca_snapshot_4k, ca_write_backpressure, ca_two_look, random seeds
+       (bases drawn, some wrapping past 2^40)
      - test-gather
      -
      -
    * - Error capture and unwinding
-     - err_slverr_cube
+     - err_slverr_cube, err_cube_bursts, err_readback_bursts,
+       err_snapshot_reads, err_map_writes, err_record_writes,
+       err_snapshot_writes, err_second_error, err_read_write_same_cycle,
+       err_exokay, err_exokay_cube
      - test-axi_rd
      - formal-ctl
      - c_end_bus, c_err_*
    * - Abort
-     - err_abort_mid_frame
+     - err_abort_mid_frame, err_abort_start, err_abort_phases,
+       err_abort_unwinding, err_meet_ctrl
      - test-regs
      - formal-ctl
      - c_end_aborted
    * - Watchdog
-     - err_watchdog_holdb
+     - err_watchdog_holdb, err_watchdog_phases
      -
      - formal-ctl
      - c_end_timeout
    * - Reset in mid-traffic and first access after reset
-     - err_reset_mid_traffic, every case from a random start state
+     - err_reset_mid_traffic, rst_phases_idle, rst_phases_traffic, every
+       case from a random start state
      - test-regs, test-axi_rd
      -
      -
@@ -166,6 +182,12 @@ feature of the interface specification. Every case also runs every checker in
      - test-axi_rd
      -
      -
+
+The random seeds are drawn by ``dv/model/gen_random.py`` from the seed lists in
+``dv/tests/cases/random``. Each seed is a whole case of several jobs queued back
+to back, with every job field, scene and memory-model setting drawn within the
+specification's limits. ``make test`` runs the 18 CI seeds and ``make
+random-long`` the 100 seeds of the long list before a release.
 
 The false-alarm and detection-probability targets are measured on the model
 alone by ``make targets``, which the test run includes. The model is checked
@@ -177,8 +199,8 @@ Proofs
 =============  ==============================================================
 Job            Property
 =============  ==============================================================
-formal-axi_rd  No read beat is lost, duplicated or reordered, and at most 16
-               bursts are outstanding
+formal-axi_rd  No read beat is lost, duplicated or reordered, at most the limit
+               of bursts is outstanding, and the first error is reported
 formal-winsum  Each running sum of one look equals the recomputed window sum
 formal-os      The sorted window stays sorted and holds exactly the window's
                cells
@@ -186,7 +208,8 @@ formal-rowbuf  No row slot still in use is overwritten
 formal-ctl     Every job ends, done or in error, within the stated bound
 =============  ==============================================================
 
-The sizes and depths of each proof are given in the README.
+The modes, sizes and run times of each proof are given in the verification
+section of ``doc/architecture.rst``.
 
 Cover points
 ============
@@ -247,8 +270,8 @@ cg_job                                 A DONE job of each estimator, look count
                                        pooled), 56 cross bins
 =====================================  ==========================================
 
-The testbench's memory model answers with SLVERR or DECERR only, so EXOKAY,
-which the block treats as an error too, has no cover point.
+EXOKAY, which the block treats as an error too, is injected by err_exokay and
+err_exokay_cube but has no cover point of its own.
 
 Coverage
 ========

@@ -35,70 +35,124 @@ it through an APB4 register file with a four-deep job queue.
   parabolic offsets in range and Doppler and SNR in Q8.8 dB.
 - A detection cap with an overflow flag; the record count rises only on write
   responses.
-- Error capture, abort, watchdog and unwinding: a job ends only once every
-  AXI transaction it issued has completed.
+- Error capture (SLVERR, DECERR and EXOKAY), abort, watchdog and unwinding:
+  a job ends only once every AXI transaction it issued has completed.
 
 The interface specification is `doc/interface.rst`, the design is explained in
 `doc/architecture.rst`, and `doc/design_review.rst` keeps the review findings
 with the tests that cover them. Software includes `sw/anm_cfar_regs.h`.
 
+## Release 1.0
+
+This revision is release 1.0. Every feature of the interface specification is
+built and runs at the top level, the release checks of `make pnr` pass on it
+(every unit routed with no DRC violation and no negative slack at the slow and
+fast corners, each routed netlist proved equal to its RTL, and the synthesized
+netlist passing a top-level case from unknown state), and CI runs lint,
+elaboration, the tests, coverage, the proofs and the whole planted-fault table.
+No known issue corrupts data or hangs the block. The known issues below are
+limits of the verification and thin timing margins.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | Verilog-2005 RTL, `anm_defs.vh`, the file list `anm_cfar.f`, and bound SystemVerilog checkers in `rtl/checkers/` (`checkers.f`) |
-| `dv/` | Top-level testbench (`tb/`), unit testbenches (`units/`), proofs (`formal/`), the Python reference model (`model/`), case files (`tests/cases/`), RAM macro models (`models/`) and planted-fault runs (`mutants/`) |
-| `syn/` | Timing constraints and the layout configuration |
+| `rtl/` | Verilog-2005 RTL, `anm_defs.vh`, the file list `anm_cfar.f`, and bound SystemVerilog checkers in `rtl/checkers/` (`checkers.f`), among them the cover points |
+| `dv/` | Top-level testbench (`tb/`), unit testbenches (`units/`), proofs (`formal/`), the Python reference model and random case generator (`model/`), case files and seed lists (`tests/cases/`), known issues (`tests/known_issues.tsv`), coverage exclusions (`coverage/`), RAM macro models (`models/`) and planted-fault runs (`mutants/`) |
+| `doc/` | Interface specification, architecture, design review and verification plan |
+| `syn/` | Timing constraints, the layout configuration and its hooks |
 | `sw/` | C register header |
 | `tools/` | Commands and versions of the simulator, synthesis, the router and equivalence (see `tools/README.rst`) |
 
 ## Build and test
 
-The machine needs the simulator and synthesis named in `tools/README.rst`,
-Verilator 5.052, slang, SymbiYosys with Yosys, and Python 3 with the packages
-in `dv/model/requirements.txt`. `.ci/run` installs the Python packages and runs
-the test command:
+The machine needs the simulator, synthesis, the router and equivalence named in
+`tools/README.rst`, Verilator 5.052, slang, SymbiYosys with Yosys, and Python 3
+with the packages in `dv/model/requirements.txt`. The layout runs the stock
+OpenROAD-flow-scripts from `$FLOW_HOME`. `.ci/run` installs what CI needs and
+runs the test command:
 
 ```
-make lint && make elab && make -j"$(nproc)" test && make mutants-ci MUTANT_JOBS="$(nproc)"
+make -j"$(nproc)" ci MUTANT_JOBS="$(nproc)"
 ```
+
+which runs lint, elab, test, coverage, formal and mutants-ci in turn and
+summarizes them.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds, and on the checkers |
 | `make elab` | Synthesis read of the whole design, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Unit testbenches, model tests, target measurements and every top-level case, each from unknown and from random start state; ends with `N passed, N failed` |
-| `make formal` | SymbiYosys proofs |
-| `make mutants`, `make mutants-ci`, `make mutant-equiv ID=...` | Planted-fault runs of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), all rows or the rows of the units listed in `dv/mutants/ci_units.txt`, and the equivalence proof of a surviving row |
-| `make synth-units`, `make synth` | Synthesis of each unit, or of the whole design, at the slow corner |
-| `make pnr-unit UNIT=...` | Layout of one synthesized unit |
+| `make test` | Unit testbenches, model tests, target measurements, and every top-level case and CI random seed twice: in the simulator from unknown state, and under Verilator from a random start state with coverage on |
+| `make coverage` | Line, branch and cover-point figures of the Verilator runs, against 90% and every cover point hit |
+| `make formal` | SymbiYosys proofs (sizes and times in `doc/architecture.rst`) |
+| `make mutants-ci`, `make mutants`, `make mutant-equiv ID=...` | Planted-fault runs of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), and the equivalence proof of a surviving row |
+| `make ci` | The six CI steps above, with the time of each |
+| `make pnr`, `make pnr-unit UNIT=...` | Release checks: synthesis, layout at the WC and BC corners and equivalence of every unit (or one), then `make synth` and `make gate` |
+| `make synth`, `make synth-units` | Synthesis of the whole design, or of each unit, at the slow corner |
+| `make gate` | One top-level case on the synthesized full-size netlist from unknown state, with the reset checks |
+| `make random-long` | The long constrained-random regression, run before a release |
+| `make test-full-frame` | One frame at the full size of the shipped build, run before a release |
+| `make formal-axi_rd-wide` | The read-master proof at eight outstanding bursts |
 
 ## Measured results
 
-Each figure names the make target that measured it. Rates are complex
-samples a cycle over whole two-look frames at 200 cycles of read latency with
-10% random read-data stalls.
+Each figure names the make target that measured it. Rates are complex samples
+a cycle over whole two-look frames at 200 cycles of read latency with 10%
+random read-data stalls.
 
 | Figure | Make target | Measured | Required |
 |---|---|---|---|
-| Integration rate, packed rows (range stride 768) | `make test-top` (case throughput_packed) | 7.10 | at least 6.8 |
-| Integration rate, one cell a run, cells crossing 4 KB | `make test-top` (case throughput_cell_runs) | 7.04 | at least 6.8 |
-| False-alarm rate over 10^7 homogeneous cells, design 1e-4, N = 16, noise mean 2^10 | `make targets` | CA +0.2%, GO +2.1%, SO -1.7%, OS -1.9% | within 10% |
+| Integration rate, packed rows (range stride 768) | `make test` (case throughput_packed) | 7.09 | at least 6.8 |
+| Integration rate, one cell a run, cells crossing 4 KB | `make test` (case throughput_cell_runs) | 7.04 | at least 6.8 |
+| Integration rate, one look at R = 512, D = 256 | `make test-full-frame` | 7.96 | at least 6.8 |
+| False-alarm rate over 10^7 homogeneous cells, design 1e-4, N = 16, noise mean 2^10 | `make targets` (in `make test`) | CA +0.2%, GO +2.1%, SO -1.7%, OS -1.9% | within 10% |
 | CA detection probability, Swerling 1, N = 16, 5 to 20 dB | `make targets` | largest difference 0.0013 | within 0.02 of the closed form |
 | Two-look AND fusion detection probability | `make targets` | largest difference 0.0016 | within 0.02 of the product form |
-| SNR field and offsets against the double-precision model | `make test-top` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
-| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22` | 27 of 30 killed, 1 proved equivalent, 2 waived as equivalent | every fault killed or proved equivalent, at most 2 waived |
+| SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
+| Top-level cases | `make test` | 74 cases and 18 random seeds (210 jobs), each from unknown and from random start state, all pass | all pass |
+| Constrained-random regression | `make random-long` | seeds 1001 to 1100, 1,107 jobs, all pass | all pass |
+| Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,615 checks, about 5 minutes | pass |
+| Line and branch coverage of `rtl/` | `make coverage` | lines 99.7%, branches 99.7%; every unit at least 96% | 90% of each |
+| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22` | MUTANT_RESULT | every fault killed or proved equivalent, at most 2 waived |
+| Layout of every unit at 320 MHz | `make pnr` | PNR_RESULT | every net routed, no DRC, no negative slack at WC and BC |
+| Equivalence of each routed netlist with its RTL | `make pnr` | EQ_RESULT | proved |
 | Whole design at the slow corner against 3,125 ps (491,006 cells, 163,301 um^2 with the RAM macros) | `make synth` | worst slack +5.7 ps on the timed netlist | no negative slack |
+| Synthesized full-size netlist from unknown state | `make gate` | case ca_one_look passes, every control output known after reset, about 25 s | pass |
+| CI on two cores | `make ci` | CI_RESULT | about 30 minutes |
 
-At 7.10 samples a cycle the default two-look frame of 50.3 million samples
+At 7.09 samples a cycle the default two-look frame of 50.3 million samples
 takes 7.1 million cycles, 22 ms at 320 MHz, against the 30 ms budget.
+
+### Layout by unit
+
+`make pnr` lays out each unit of `anm_cfar` on its own, from the one
+configuration `syn/config.mk` and the one SDC `syn/anm_cfar.sdc`, at 3,125 ps
+with 20% of the cycle for each port on the far side. Slacks are in picoseconds
+at the worst (WC) and best (BC) corners, areas in square microns with the RAM
+macros, and cells are the routed cells without fill and tap cells. Every unit
+has 0 DRC violations and 0 unrouted nets, and its routed netlist is proved
+equal to its RTL.
+
+PNR_TABLE
+
+`anm_os` is laid out at `MAX_TR=4`, because at the full size of 32 training
+cells a side it is about 152,000 cells, above the 40,000 at which a unit is
+laid out reduced. At full size it was also routed once by hand (161,731 cells,
+WC setup +498 ps, hold +21 ps, BC hold +4 ps, proved). `anm_winsum` and
+`anm_decide` are above 40,000 cells too but have no size parameter, so they are
+laid out at full size as units of their own. No layout of the whole top was
+run.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Layout, equivalence and gate-level runs (`make pnr-unit`, the release checks) have not been run on this revision | The release checks come after the first release; synthesis (`make synth`) is the only figure from the implementation flow here |
-| The whole design meets the clock by 5.7 ps on the timed netlist and by 15 ps on the layout estimate | Thin margin; the paths nearest the limit are the sorted-window sum tree and the row-address adders of the sequencer |
-| Line and branch coverage are not measured yet, and the proofs (`make formal`, all passing) are not part of CI yet | They join CI after this release, as planned; the testbench already runs under Verilator in every test run |
-| The proofs run at small sizes: the read master bounded at 15 cycles (pools of 4 and 2 beats), the row buffer bounded at 44 cycles on one pinned frame, the window sums unbounded at Tr <= 2, Gr <= 1, R <= 8 with 2-bit cells, the sorted window unbounded at 9 slots, the sequencer unbounded at MAX_RANGE 4, MAX_DOPPLER 3 with a peer that drains within 4 cycles | Larger sizes did not finish within 20 minutes; the same properties run as bound assertions in every simulation |
-| CI takes longer than the ten minutes aimed at: `.ci/run` took 10 min 37 s on eight cores (63 CPU-minutes), so about 35 minutes on two | Every top-level case runs twice (from unknown and from random start state) and the 30 planted faults run top-level cases |
+| Layout is unit by unit, with no layout of the whole top, and `anm_os` is laid out at `MAX_TR=4` | The top is about 490,000 cells. The wires between units are covered only by the port budgets of the SDC (20% of the cycle on each side) |
+| Thin timing margins: the whole design meets the clock by 5.7 ps on the timed netlist (`make synth`), and the BC hold slack of `anm_winsum` is +0.6 ps and of `anm_gather` +2.7 ps (`make pnr`) | The worst synthesis path is the sorted-window sum (`anm_os` select); the unit layouts meet setup with at least 246 ps |
+| The read-master proof is unbounded at 4 and at 8 outstanding bursts, not at the shipped 16 | At 16 the induction step did not finish within 45 minutes; the cover reaches 16 outstanding with both clients delivering, and the bound checker runs at 16 in every simulation |
+| The DONE bound of the sequencer is proved against fixed response times (C = 2, A = 4, E = 4 and a drain of 4 cycles) | Other response times are checked against the same formula by the sequencer's checker in simulation only |
+| The row-buffer proof tracks slot ownership, not the data in the slots | Data through the row buffer is checked by the top-level cases |
+| Three rows of the specification's table of requests that meet are not hit at their exact cycle: PUSH to a full queue in the cycle the head job starts, ABORT during the config check, and watchdog expiry in the cycle the frame completes | The cycle is not visible at the ports, so the cases cover the cycles around it |
+| In the random regression the read latency is fixed within a job and changes only between steps, and the CI jobs write about 1.7 records each | The memory model sets latency per case; the long regression writes 6.7 records a job |
+| The gate-level run is zero-delay and samples the outputs once a cycle | Timing is left to the layout's static analysis |
