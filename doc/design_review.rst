@@ -8,8 +8,7 @@ rules were reviewed again when the interface specification was written. Each row
 below is one failing case that was found, with the fix that went into the plan
 or the specification and the test or run that covers it. Rows 1 to 12 come from
 the plan review and rows 13 to 16 from the second review. The last column names the
-test, measurement or proof that covers each row; all of them run in CI except
-the proofs, which run with ``make formal``.
+test, measurement or proof that covers each row, and all of them run in CI.
 
 .. list-table::
    :header-rows: 1
@@ -30,7 +29,8 @@ the proofs, which run with ``make formal``.
        cleared at every job start, and all slots are free at job end.
      - Top-level case ca_back_to_back (five jobs, different D and W); the row
        buffer checker asserts every slot free at the end of each frame; proof
-       formal-rowbuf (no slot in use is overwritten)
+       formal-rowbuf (no slot in use is overwritten, for any small legal job
+       and restarts)
 
    * - 2
      - GO and SO read the table entry of the winning half's count. With Tr = 8
@@ -79,8 +79,10 @@ the proofs, which run with ``make formal``.
      - A job is reported ended only when all its AXI transactions have
        completed. The timeout cause is raised at once and OUTSTANDING shows what
        is in flight. The bound proof assumes a peer with a stated latency.
-     - Top-level case err_watchdog_holdb (held write responses, the job ends
-       only after they are released)
+     - Top-level cases err_watchdog_holdb (held write responses, the job ends
+       only after they are released) and err_watchdog_phases; the error cases
+       check with their QUIET step that no AXI transaction is open when the
+       result appears
 
    * - 7
      - SNR depended on the look count and the estimator. A 10 dB target read
