@@ -116,13 +116,14 @@ feature of the interface specification. Every case also runs every checker in
      - cg_job (estimator bins)
    * - OS and CMLD estimators
      - est_os_cmld, est_pooled, est_thesis_os_cmld, dir_wide_os,
-       dir_wide_cmld, random seeds
+       dir_wide_cmld, est_pooled_one_look, random seeds
      - test-os
      - formal-os
      - cg_job (estimator bins)
    * - Fusion, k-of-L and pooled
      - ca_two_look, ca_rows_and_looks, ca_saturating_map, est_pooled,
-       dir_wide_ca_pooled, dir_wide_go_kofl, random seeds
+       dir_wide_ca_pooled, dir_wide_go_kofl, est_pooled_one_look, random
+       seeds
      -
      -
      - cg_job (estimator by looks by fusion)
@@ -162,7 +163,7 @@ feature of the interface specification. Every case also runs every checker in
      - c_end_bus, c_err_*
    * - Abort
      - err_abort_mid_frame, err_abort_start, err_abort_phases,
-       err_abort_unwinding, err_meet_ctrl
+       err_abort_unwinding, err_meet_ctrl, err_abort_push_full
      - test-regs
      - formal-ctl
      - c_end_aborted

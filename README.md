@@ -110,15 +110,15 @@ random read-data stalls.
 | CA detection probability, Swerling 1, N = 16, 5 to 20 dB | `make targets` | largest difference 0.0013 | within 0.02 of the closed form |
 | Two-look AND fusion detection probability | `make targets` | largest difference 0.0016 | within 0.02 of the product form |
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
-| Top-level cases | `make test` | 74 cases and 18 random seeds (210 jobs), each from unknown and from random start state, all pass | all pass |
+| Top-level cases | `make test` | 76 cases and 18 random seeds (210 jobs), each from unknown and from random start state, all pass | all pass |
 | Constrained-random regression | `make random-long` | seeds 1001 to 1100, 1,107 jobs, all pass | all pass |
-| Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,615 checks, about 5 minutes | pass |
+| Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,615 checks; generation 17 s, simulation 101 s | pass |
 | Line and branch coverage of `rtl/` | `make coverage` | lines 99.7%, branches 99.7%; every unit at least 96% | 90% of each |
-| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22` | MUTANT_RESULT | every fault killed or proved equivalent, at most 2 waived |
-| Layout of every unit at 320 MHz | `make pnr` | PNR_RESULT | every net routed, no DRC, no negative slack at WC and BC |
-| Equivalence of each routed netlist with its RTL | `make pnr` | EQ_RESULT | proved |
-| Whole design at the slow corner against 3,125 ps (491,006 cells, 163,301 um^2 with the RAM macros) | `make synth` | worst slack +5.7 ps on the timed netlist | no negative slack |
-| Synthesized full-size netlist from unknown state | `make gate` | case ca_one_look passes, every control output known after reset, about 25 s | pass |
+| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22` | 27 of 30 killed, M22 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
+| Layout of every unit at 320 MHz | `make pnr` | 11 of 11 units routed, 0 DRC, 0 unrouted nets; worst setup +246 ps (`anm_ctl`, WC), worst hold +0.6 ps (`anm_winsum`, BC); 698 s for the layouts on 6 cores | every net routed, no DRC, no negative slack at WC and BC |
+| Equivalence of each routed netlist with its RTL | `make pnr` | 11 of 11 proved | proved |
+| Whole design at the slow corner against 3,125 ps (490,798 cells, 163,276 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +5.7 ps on the timed netlist, +76 ps on the layout estimate | no negative slack |
+| Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (427 checks), every control output known in and after reset, 25 s | pass |
 | CI on two cores | `make ci` | CI_RESULT | about 30 minutes |
 
 At 7.09 samples a cycle the default two-look frame of 50.3 million samples
@@ -134,12 +134,26 @@ macros, and cells are the routed cells without fill and tap cells. Every unit
 has 0 DRC violations and 0 unrouted nets, and its routed netlist is proved
 equal to its RTL.
 
-PNR_TABLE
+| Unit | Size | Cells | RAM macros | Area | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|
+| `anm_winsum` | full | 142,840 | 0 | 20,340 | +687.8 | +4.0 | +1833.3 | +0.6 |
+| `anm_decide` | full | 94,223 | 1 | 17,484 | +362.1 | +23.5 | +1423.9 | +4.5 |
+| `anm_os` | `MAX_TR=4` | 41,244 | 0 | 6,478 | +890.0 | +23.7 | +1997.3 | +4.7 |
+| `anm_rowbuf` | full | 44,019 | 24 | 73,507 | +1455.5 | +14.2 | +1699.5 | +7.1 |
+| `anm_regs` | full | 25,367 | 2 | 10,465 | +904.0 | +24.2 | +1373.1 | +7.2 |
+| `anm_axi_rd` | full | 19,870 | 4 | 11,517 | +1334.4 | +20.6 | +1704.5 | +7.3 |
+| `anm_peak` | full | 28,327 | 0 | 4,149 | +974.3 | +25.1 | +1807.0 | +4.8 |
+| `anm_axi_wr` | full | 17,868 | 9 | 4,602 | +1372.7 | +18.5 | +1699.7 | +4.0 |
+| `anm_gather` | full | 11,041 | 4 | 2,733 | +649.9 | +13.6 | +1660.6 | +2.7 |
+| `anm_integ` | full | 10,451 | 0 | 1,360 | +701.0 | +23.2 | +1733.9 | +7.0 |
+| `anm_ctl` | full | 4,557 | 0 | 566 | +246.3 | +17.4 | +1349.2 | +5.4 |
 
-`anm_os` is laid out at `MAX_TR=4`, because at the full size of 32 training
-cells a side it is about 152,000 cells, above the 40,000 at which a unit is
-laid out reduced. At full size it was also routed once by hand (161,731 cells,
-WC setup +498 ps, hold +21 ps, BC hold +4 ps, proved). `anm_winsum` and
+`anm_os` is laid out at `MAX_TR=4` (about 38,000 cells after synthesis),
+because at the full size of 32 training cells a side it is about 152,000
+cells, above the 40,000 at which a unit is laid out reduced. At full size it
+was also routed once outside `make pnr`, with
+`make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` (161,731 cells, WC setup
++498 ps, hold +21 ps, BC hold +4 ps, 0 DRC, proved). `anm_winsum` and
 `anm_decide` are above 40,000 cells too but have no size parameter, so they are
 laid out at full size as units of their own. No layout of the whole top was
 run.
