@@ -111,15 +111,15 @@ random read-data stalls.
 | Two-look AND fusion detection probability | `make targets` | largest difference 0.0016 | within 0.02 of the product form |
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
 | Top-level cases | `make test` | 76 cases and 18 random seeds (210 jobs), each from unknown and from random start state, all pass | all pass |
-| Constrained-random regression | `make random-long` | seeds 1001 to 1100, 1,107 jobs, all pass | all pass |
+| Constrained-random regression | `make random-long` | seeds 1001 to 1100, 1,107 jobs, 100 of 100 pass, 17 minutes at two jobs | all pass |
 | Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,615 checks; generation 17 s, simulation 101 s | pass |
-| Line and branch coverage of `rtl/` | `make coverage` | lines 99.7%, branches 99.7%; every unit at least 96% | 90% of each |
+| Line and branch coverage of `rtl/` | `make coverage` | lines 99.7% (2,247 of 2,253), branches 99.7% (788 of 790); every unit at least 96%; 117 of 117 cover points hit | 90% of each, every cover point hit |
 | Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22` | 27 of 30 killed, M22 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
 | Layout of every unit at 320 MHz | `make pnr` | 11 of 11 units routed, 0 DRC, 0 unrouted nets; worst setup +246 ps (`anm_ctl`, WC), worst hold +0.6 ps (`anm_winsum`, BC); 698 s for the layouts on 6 cores | every net routed, no DRC, no negative slack at WC and BC |
 | Equivalence of each routed netlist with its RTL | `make pnr` | 11 of 11 proved | proved |
 | Whole design at the slow corner against 3,125 ps (490,798 cells, 163,276 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +5.7 ps on the timed netlist, +76 ps on the layout estimate | no negative slack |
 | Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (427 checks), every control output known in and after reset, 25 s | pass |
-| CI on two cores | `make ci` | CI_RESULT | about 30 minutes |
+| CI on two cores, from a clean clone with an empty HOME | `.ci/run` (`make ci`) | 16 min 5 s wall: lint 12 s, elab 0.4 s, test 705 s, coverage 2 s, formal 138 s, mutants-ci 103 s | about 30 minutes |
 
 At 7.09 samples a cycle the default two-look frame of 50.3 million samples
 takes 7.1 million cycles, 22 ms at 320 MHz, against the 30 ms budget.
