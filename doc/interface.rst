@@ -50,7 +50,8 @@ m_axi_wvalid      out    1      Write data valid
 m_axi_wready      in     1      Write data ready
 m_axi_wdata       out    256    Write data, byte k of the beat in bits [8k+7:8k]
 m_axi_wstrb       out    32     Byte strobes, all ones except the last beat of a
-                                map row (see `Power map`_)
+                                map row or clutter row (see `Power map`_ and
+                                `Clutter map layout`_)
 m_axi_wlast       out    1      Last beat of the burst
 m_axi_bvalid      in     1      Write response valid
 m_axi_bready      out    1      Write response ready
@@ -58,7 +59,8 @@ m_axi_bid         in     4      Not used, responses must return in AW order
 m_axi_bresp       in     2      Write response
 m_axi_arvalid     out    1      Read address valid
 m_axi_arready     in     1      Read address ready
-m_axi_arid        out    4      0 for cube and map read-back, 1 for snapshots
+m_axi_arid        out    4      0 for cube and map read-back, 1 for snapshots,
+                                2 for clutter map reads
 m_axi_araddr      out    40     Burst start address, a multiple of 32
 m_axi_arlen       out    8      Beats minus one, 0 to 23
 m_axi_arsize      out    3      Always 5
@@ -207,11 +209,17 @@ Offset  Name               Access  Reset         Description
 0x12C   REC_BASE_HI        RW      0             Record base, bits [39:32]
 0x130   SNAP_BASE_LO       RW      0             Snapshot base, bits [31:0]
 0x134   SNAP_BASE_HI       RW      0             Snapshot base, bits [39:32]
+0x138   JOB_CMAP           RW      0             Clutter map mode and shift
+0x13C   JOB_CMAP_TC        RW      0             Clutter test multiplier
 0x140   CHMASK0..CHMASK5   RW      0             Channel mask, six words to 0x154
 0x180   LOOK0 block        RW      0             Look 0 addresses, see below
 0x1A0   LOOK1 block        RW      0             Look 1 addresses
 0x1C0   LOOK2 block        RW      0             Look 2 addresses
 0x1E0   LOOK3 block        RW      0             Look 3 addresses
+0x200   CMAP0 block        RW      0             Look 0 clutter map bases
+0x210   CMAP1 block        RW      0             Look 1 clutter map bases
+0x220   CMAP2 block        RW      0             Look 2 clutter map bases
+0x230   CMAP3 block        RW      0             Look 3 clutter map bases
 ======  =================  ======  ============  ==================================
 
 Each look block holds six registers. Offsets 0x18 and 0x1C of a block are not
@@ -228,8 +236,20 @@ Offset  Name          Access  Reset  Description
 +0x14   MAP_HI        RW      0      Power map base, bits [39:32] in [7:0]
 ======  ============  ======  =====  ============================================
 
+Each clutter block holds four registers.
+
+======  ============  ======  =====  ============================================
+Offset  Name          Access  Reset  Description
+======  ============  ======  =====  ============================================
++0x00   CIN_LO        RW      0      Clutter map input base, bits [31:0]
++0x04   CIN_HI        RW      0      Clutter map input base, bits [39:32] in [7:0]
++0x08   COUT_LO       RW      0      Clutter map output base, bits [31:0]
++0x0C   COUT_HI       RW      0      Clutter map output base, bits [39:32] in
+                                     [7:0]
+======  ============  ======  =====  ============================================
+
 The ``*_HI`` registers of the 40-bit addresses (REC_BASE_HI, SNAP_BASE_HI,
-CUBE_HI, MAP_HI and ERR_ADDR_HI) use bits [7:0].
+CUBE_HI, MAP_HI, CIN_HI, COUT_HI and ERR_ADDR_HI) use bits [7:0].
 
 CTRL
 ----
@@ -314,8 +334,9 @@ Bits     Field   Access  Reset  Description
 =======  ======  ======  =====  ==================================================
 0        VALID   RO      0      An error has been captured
 [2:1]    RESP    RO      0      The response (2 SLVERR, 3 DECERR, 1 EXOKAY)
-[5:4]    SOURCE  RO      0      0 cube or map read-back read, 1 snapshot read,
-                                2 map write, 3 snapshot or record write
+[6:4]    SOURCE  RO      0      0 cube or map read-back read, 1 snapshot read,
+                                2 map write, 3 snapshot or record write,
+                                4 clutter map read, 5 clutter map write
 =======  ======  ======  =====  ==================================================
 
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the start address (AxADDR) of the failing
@@ -329,7 +350,7 @@ OUTSTANDING
 Bits       Field  Access  Reset  Description
 =========  =====  ======  =====  ================================================
 [4:0]      RD     RO      0      Read bursts issued whose last beat has not
-                                 arrived, 0 to 16
+                                 arrived, over all three ARIDs, 0 to 16
 [20:16]    WR     RO      0      Write bursts issued whose response has not
                                  arrived, 0 to 31
 =========  =====  ======  =====  ================================================
@@ -381,14 +402,15 @@ it. The table is not reset. Its use is given in `Threshold table use`_.
 CFG_ERR
 -------
 
-Bits [11:0] (RO, reset 0) hold the config check failures of the most recent job.
+Bits [14:0] (RO, reset 0) hold the config check failures of the most recent job.
 They are cleared when a job starts and set when a job ends with status CONFIG.
 The bits are listed in `Config checks`_.
 
 ID
 --
 
-Reads ``0x414E4D01`` (the characters ``ANM`` and version 1).
+Reads ``0x414E4D02`` (the characters ``ANM`` and version 2, the first with the
+clutter map registers).
 
 
 Job parameters
@@ -424,10 +446,15 @@ JOB_CAP      [12:0]   CAP       Detection cap, 1 to 4,096
 JOB_TROWS    [4:0]    ROW       Threshold row for the per-look tests, 0 to 31
 JOB_TROWS    [10:8]   PREGION   Pooled threshold region, 0 to 7
 JOB_TAG      [15:0]   TAG       Returned in RESULT_TAG
+JOB_CMAP     [2:0]    CMODE     Clutter map mode: 0 Off, 1 Init, 2 Learn,
+                                3 Detect, 4 Alone
+JOB_CMAP     [11:8]   CSHIFT    Clutter averaging shift s, 1 to 8 (weight 2^-s),
+                                used by Learn, Detect and Alone
+JOB_CMAP_TC  [23:0]   TC        Clutter test multiplier Tc, UQ8.16
 ===========  =======  ========  ===================================================
 
-The 40-bit record base, snapshot base and the per-look cube and map bases are
-written as LO and HI halves. ``CHMASK`` word w bit b is the mask bit of channel
+The 40-bit record base, snapshot base and the per-look cube, map and clutter
+map bases are written as LO and HI halves. ``CHMASK`` word w bit b is the mask bit of channel
 32w+b (channel 0 is ``CHMASK0`` bit 0, channel 191 is ``CHMASK5`` bit 31). A set
 bit includes the channel in the sum. The reset value includes no channel, so
 software writes ``0xFFFFFFFF`` to all six words to use every channel. Looks
@@ -458,6 +485,11 @@ Bit  Name      Fails when
                base is not a multiple of 32, or the record base or snapshot base
                is not
 11   STRIDE    For some look l < min(L, 4), RSTRIDE < 768
+12   CMODE     CMODE > 4
+13   CSHIFT    CMODE is Learn, Detect or Alone and (CSHIFT = 0 or CSHIFT > 8)
+14   CALIGN    For some look l < min(L, 4), the clutter output base is not a
+               multiple of 32 with CMODE Init, Learn, Detect or Alone, or the
+               clutter input base is not with CMODE Learn, Detect or Alone
 ===  ========  ===================================================================
 
 RSPAN means that at most one side of the range window is ever cut off by a range
@@ -517,6 +549,23 @@ Snapshot
 
 The snapshot of record j and look l is a copy of the 768 bytes of cube cell
 (d, r) of look l, written at ``snapshot_base + 768*(j*L + l)``.
+
+Clutter map layout
+------------------
+
+Each look has a clutter level C for every cell, a 64-bit unsigned word in
+UQ32.32 format, so C = 2^32 stands for one map-word unit. Row d of look l starts
+at ``cin[l] + 4096*d`` whatever R is, and word r of the row is at byte 8r. The
+updated map has the same layout at ``cout[l]``. A row is read and written in
+chunks of up to 64 words (16 beats), chunk k holding words 64k to 64k+63. When
+R is not a multiple of 4, the last beat of a row carries R mod 4 words, is
+written with strobes for bytes 0 to 8*(R mod 4)-1 only, and may be read whole.
+The bytes from 8R to 4095 of a row are never written.
+
+``cin[l]`` and ``cout[l]`` may be equal, which updates the map in place,
+because the block reads every word before it writes the same word. Any other
+overlap between the two maps, or between a clutter map and the cube, power map,
+record or snapshot regions, gives undefined results.
 
 
 Integration
@@ -711,6 +760,57 @@ there were more than CAP detections. Record slots and snapshot slots j >=
 ``RESULT_RECORDS`` are never written by a DONE job.
 
 
+Clutter map
+===========
+
+The clutter map is a per-look average of each cell's power over earlier frames.
+A job selects one of five modes with CMODE, a shift s from CSHIFT (the weight
+is w = 2^-s) and a multiplier Tc from TC.
+
+======  ==========  ===============================================  ============================
+CMODE   Reads       Writes C' for every cell (d, r) of every look    Per-look decision
+======  ==========  ===============================================  ============================
+Off     nothing     nothing                                          Spatial test
+Init    nothing     ``C' = CUT*2^32``                                Spatial test
+Learn   C           ``C' = C + floor((CUT*2^32 - C) / 2^s)``         Spatial test
+Detect  C           as Learn                                         Spatial test and clutter test
+Alone   C           as Learn                                         Clutter test
+======  ==========  ===============================================  ============================
+
+CUT is the look's map word at (d, r) and C its clutter level read from
+``cin``. The update is exact. ``CUT*2^32 - C`` is a signed 65-bit difference,
+the division by 2^s rounds towards minus infinity, and C' always lies between C
+and ``CUT*2^32``, so it never leaves the 64-bit range. Every cell of every look
+l < L is written once per job in Init, Learn, Detect and Alone, whether or not
+it is declared.
+
+The clutter test of look l passes when
+
+``CUT * 2^32 >= Tc * floor(C / 2^16)``
+
+with Tc the raw 24-bit TC field, so Tc = 0 passes every cell. In Detect a look
+declares the CUT when both its spatial test (see `Decision test`_) and its
+clutter test pass. In Alone the clutter test replaces the spatial test, and a
+look declares on it even where its estimator is not used (a CC window whose
+cells are all censored, for example). The per-look decisions so formed are the
+ones that k-of-L fusion counts, that MASK reports and that choose the
+participating looks of the SNR.
+
+With pooled fusion the pooled clutter test passes when
+
+``(CUT_0 + ... + CUT_{L-1}) * 2^32 >= Tc * (floor(C_0/2^16) + ... + floor(C_{L-1}/2^16))``.
+
+In Detect the fused decision is the pooled test of `Fusion`_ and the pooled
+clutter test. In Alone it is the pooled clutter test alone. The per-look
+decisions of a pooled job are formed as above and are reported in MASK.
+
+The local-maximum filter, offsets, SNR, records and snapshots are the same in
+every mode. Software starts a map with an Init job and then runs Learn or
+Detect jobs, each writing the map that the next one reads. In steady state over
+homogeneous exponential noise the false-alarm rate of the clutter test is
+``prod over k >= 0 of 1/(1 + T*w*(1-w)^k)`` with T = Tc/2^16.
+
+
 AXI traffic of a frame
 ======================
 
@@ -741,10 +841,17 @@ beats at ``cube_base + d*DSTRIDE``. Otherwise each cell is a run of 24 beats,
 cells r = 0 to R-1 in order. A read-back is a run of ceil(R/8) beats, and a
 snapshot read is a run of 24 beats at the cube cell.
 
+In Learn, Detect and Alone the clutter map is read in chunks. For each CUT row
+d from 0 to D-1, each chunk k from 0 to ceil(R/64)-1 and each look l from 0 to
+L-1 in turn, the block reads a run of min(16, ceil((R-64k)/4)) beats at
+``cin[l] + 4096*d + 512*k``. In Init, Learn, Detect and Alone it writes the
+updated words as runs of the same size at ``cout[l] + 4096*d + 512*k``, in the
+same order.
+
 Read runs are cut at every 4 KB boundary into pieces. A piece of 24 beats or
 less is one burst. A longer piece is cut into bursts of 16 beats from its start,
 with a shorter last burst. Write runs (a map row of ceil(R/8) beats, a snapshot
-of 24 beats, a record of one beat) are cut at every 4 KB boundary and then into
+of 24 beats, a record of one beat, a clutter chunk of up to 16 beats) are cut at every 4 KB boundary and then into
 bursts of 16 beats, with a shorter last burst. No burst crosses a 4 KB boundary.
 
 Order guarantees
@@ -754,16 +861,20 @@ Order guarantees
   read-back runs in fill order. Its bursts are issued in that order.
 * ARID 1 carries the snapshot reads, in record order and looks 0 to L-1 within a
   record.
-* At most 16 read bursts are outstanding, over both IDs together.
+* ARID 2 carries the clutter map reads in the order given under `Bursts`_.
+* At most 16 read bursts are outstanding, over all three IDs together.
 * Every write uses AWID 0. Map writes are issued in fill order, looks in turn.
   The gather writes of record j (snapshot of look 0 to L-1, then the record)
-  are issued after those of record j-1.
+  are issued after those of record j-1. Clutter writes are issued in the
+  order given under `Bursts`_.
+* A clutter word is written only after it has been read, so an in-place
+  update never reads a word that this job has written.
 * A read-back of map row data is issued only after the map write of that row
   has its response (see `Fill order`_).
 
-The order is free between ARID 0 and ARID 1 bursts, between map writes and
-gather writes, and between a write burst's AW and its W beats (the block may
-present W beats before, with or after their AW). Read data of the two IDs may
+The order is free between bursts of different ARIDs, between map, gather and
+clutter writes, and between a write burst's AW and its W beats (the block may
+present W beats before, with or after their AW). Read data of different IDs may
 arrive interleaved. The block can stall any channel at any time, and the peer
 may too.
 
@@ -771,9 +882,13 @@ Written bytes
 -------------
 
 A job writes only the bytes named here: its map rows (bytes 0 to 4R-1 of rows
-d < D of looks l < L), its record slots j < CAP and its snapshot slots j < CAP.
-After a DONE job each map word holds its value from `Integration`_, and
-exactly records and snapshots 0 to ``RESULT_RECORDS``-1 have been written.
+d < D of looks l < L), its record slots j < CAP, its snapshot slots j < CAP
+and, in modes other than Off, its clutter rows (bytes 0 to 8R-1 of rows d < D
+at ``cout[l]`` of looks l < L). After a DONE job each map word holds its value
+from `Integration`_, each clutter word its value from `Clutter map`_, and
+exactly records and snapshots 0 to ``RESULT_RECORDS``-1 have been written. A
+job that ends otherwise may have written part of its clutter map, so software
+that wants to repeat a frame keeps the input map by using separate bases.
 
 
 Errors, abort and watchdog
@@ -850,7 +965,14 @@ with these terms:
 * A is the longest gap between two map row write responses while one is still
   owed. The read-back waits for the first L min(2W, D) of them.
 * E is the time from the acceptance of the last read-back run until the scan,
-  the gather and every AXI transaction of the job have finished.
+  the gather, the clutter map and every AXI transaction of the job have
+  finished.
+
+With the clutter map on, its reads and writes enter the bound through C, A and
+E. A row scan waits for clutter words and for room to stage the updated words,
+so a slow clutter read or write holds the scan, which holds the row slots and
+so the cube read runs (C). The last clutter chunks of the frame are read,
+tested, written and acknowledged within E. The formula is unchanged.
 
 With B >= T\ :sub:`done` the watchdog never fires before the frame completes.
 With a smaller budget the job may end TIMEOUT instead, within B + Δ + 3.
@@ -918,6 +1040,14 @@ Where requests meet
      - Order free: DONE, or TIMEOUT with its cause raised
    * - An error response to the last record write
      - The job ends BUS
+   * - An error response to a clutter map read or write
+     - As any other error, with SOURCE 4 or 5. The output clutter map is partly written.
+   * - Clutter input and output bases equal
+     - Each word is read before it is written, so the map is updated in place
+   * - A job whose CMODE differs from the job before it (Off after Detect, Detect after Init)
+     - Each job reads only its own clutter words, so nothing of the previous job's map traffic is used
+   * - ABORT, watchdog expiry or reset with clutter reads and writes outstanding
+     - As for other traffic. Staged clutter words not yet written are dropped.
    * - RESUME before the halting job has ended
      - No effect, the halt is set when the job ends. Software resumes after reading the result.
    * - IRQ_STATUS W1C write in the cycle the same cause is set

@@ -40,6 +40,7 @@
 `define ANM_RESP_DECERR    2'b11
 `define ANM_ARID_CUBE      4'd0
 `define ANM_ARID_SNAP      4'd1
+`define ANM_ARID_CMAP      4'd2
 `define ANM_AWID           4'd0
 
 // Datapath widths
@@ -114,13 +115,22 @@
 `define ANM_JOB_CHMASK     429:238
 `define ANM_JOB_LOOK_LSB   430
 `define ANM_JOB_LOOK_STRIDE 144
-`define ANM_JOB_W          1006
+// Clutter map fields follow the look fields
+`define ANM_JOB_CM_MODE    1008:1006
+`define ANM_JOB_CM_SHIFT   1012:1009
+`define ANM_JOB_CM_TC      1036:1013
+`define ANM_JOB_CM_LSB     1037
+`define ANM_JOB_CM_STRIDE  80
+`define ANM_JOB_W          1357
 // Per-look fields: job[`ANM_JOB_CUBE_BASE_LSB(l) +: `ANM_ADDR_W]
 `define ANM_JOB_CUBE_BASE_LSB(l) (`ANM_JOB_LOOK_LSB + (l) * `ANM_JOB_LOOK_STRIDE)
 `define ANM_JOB_DSTRIDE_LSB(l)   (`ANM_JOB_LOOK_LSB + (l) * `ANM_JOB_LOOK_STRIDE + 40)
 `define ANM_JOB_RSTRIDE_LSB(l)   (`ANM_JOB_LOOK_LSB + (l) * `ANM_JOB_LOOK_STRIDE + 72)
 `define ANM_JOB_MAP_BASE_LSB(l)  (`ANM_JOB_LOOK_LSB + (l) * `ANM_JOB_LOOK_STRIDE + 104)
 `define ANM_STRIDE_W       32
+// Per-look clutter bases: job[`ANM_JOB_CM_IN_LSB(l) +: `ANM_ADDR_W]
+`define ANM_JOB_CM_IN_LSB(l)     (`ANM_JOB_CM_LSB + (l) * `ANM_JOB_CM_STRIDE)
+`define ANM_JOB_CM_OUT_LSB(l)    (`ANM_JOB_CM_LSB + (l) * `ANM_JOB_CM_STRIDE + 40)
 
 // APB register map (byte offsets)
 `define ANM_REG_ID              16'h0000
@@ -164,8 +174,16 @@
 `define ANM_REG_LOOK_RSTRIDE    16'h000C
 `define ANM_REG_LOOK_MAP_LO     16'h0010
 `define ANM_REG_LOOK_MAP_HI     16'h0014
+`define ANM_REG_JOB_CMAP        16'h0138
+`define ANM_REG_JOB_CMAP_TC     16'h013C
+`define ANM_REG_CMAP0           16'h0200
+`define ANM_REG_CMAP_STRIDE     16'h0010
+`define ANM_REG_CMAP_IN_LO      16'h0000
+`define ANM_REG_CMAP_IN_HI      16'h0004
+`define ANM_REG_CMAP_OUT_LO     16'h0008
+`define ANM_REG_CMAP_OUT_HI     16'h000C
 
-`define ANM_ID_VALUE            32'h414E_4D01
+`define ANM_ID_VALUE            32'h414E_4D02
 
 // CTRL bits (write-one actions, read as zero)
 `define ANM_CTRL_PUSH      0
@@ -190,11 +208,14 @@
 // ERR_INFO fields
 `define ANM_ERR_VALID      0
 `define ANM_ERR_RESP       2:1
-`define ANM_ERR_SOURCE     5:4
-`define ANM_ERR_SRC_CUBE   2'd0
-`define ANM_ERR_SRC_SNAP   2'd1
-`define ANM_ERR_SRC_MAP    2'd2
-`define ANM_ERR_SRC_GATHER 2'd3
+`define ANM_ERR_SOURCE     6:4
+`define ANM_ERR_SRC_W      3
+`define ANM_ERR_SRC_CUBE   3'd0
+`define ANM_ERR_SRC_SNAP   3'd1
+`define ANM_ERR_SRC_MAP    3'd2
+`define ANM_ERR_SRC_GATHER 3'd3
+`define ANM_ERR_SRC_CM_RD  3'd4
+`define ANM_ERR_SRC_CM_WR  3'd5
 
 // OUTSTANDING fields
 `define ANM_OUTS_RD        4:0
@@ -215,7 +236,7 @@
 `define ANM_QUEUE_DEPTH    4
 
 // CFG_ERR cause bits
-`define ANM_CFGERR_W       12
+`define ANM_CFGERR_W       15
 `define ANM_CFGERR_LOOKS   0
 `define ANM_CFGERR_RANGE   1
 `define ANM_CFGERR_DOPPLER 2
@@ -228,6 +249,9 @@
 `define ANM_CFGERR_CAP     9
 `define ANM_CFGERR_ALIGN   10
 `define ANM_CFGERR_STRIDE  11
+`define ANM_CFGERR_CMODE   12
+`define ANM_CFGERR_CSHIFT  13
+`define ANM_CFGERR_CALIGN  14
 
 // Staging register fields
 `define ANM_JC_LOOKS       2:0
@@ -249,6 +273,9 @@
 `define ANM_JT_ROW         4:0
 `define ANM_JT_PREGION     10:8
 `define ANM_JTAG_TAG       15:0
+`define ANM_JCM_MODE       2:0
+`define ANM_JCM_SHIFT      11:8
+`define ANM_JTC_TC         23:0
 
 // Record layout (one 256-bit beat, word k at bits 32k+31:32k)
 `define ANM_REC_RANGE      9:0
@@ -281,6 +308,25 @@
 `define ANM_DETQ_DEPTH     128
 `define ANM_RD0_POOL_BEATS 256
 `define ANM_RD1_POOL_BEATS 96
+
+// Clutter map
+`define ANM_CM_MODE_W      3
+`define ANM_CM_OFF         3'd0
+`define ANM_CM_INIT        3'd1
+`define ANM_CM_LEARN       3'd2
+`define ANM_CM_DETECT      3'd3
+`define ANM_CM_ALONE       3'd4
+`define ANM_CM_SHIFT_W     4
+`define ANM_CM_SHIFT_MAX   8
+`define ANM_CM_TC_W        24
+`define ANM_CM_WORD_W      64
+`define ANM_CM_PITCH       4096
+`define ANM_CM_CHUNK_CELLS 64
+`define ANM_CM_CHUNK_BEATS 16
+`define ANM_CM_FIFO_CHUNKS 4
+`define ANM_CM_WORDS_W     3
+// Cycles from a cell's ws_valid to its clutter test results at decide
+`define ANM_CM_PASS_LATENCY 12
 
 // winsum per-look bundle (ws_look_*), look l at l*ANM_WS_LOOK_W
 `define ANM_WS_LOOK_W      352
