@@ -27,10 +27,26 @@ TENTRY_MAX = (1 << 24) - 1
 ADDR_MASK = (1 << 40) - 1
 WORD_MAX = (1 << 32) - 1
 FILL_BYTE = 0xA5
+CMAP_PITCH = 4096
+CMAP_WORD_BYTES = 8
+CMAP_CHUNK_WORDS = 64
+CMAP_MAX_SHIFT = 8
+LEVEL_BITS = 64
+LEVEL_MAX = (1 << LEVEL_BITS) - 1
+LEVEL_FRACTION = 32
+TEST_FRACTION = 16
+TC_MAX = (1 << 24) - 1
 
 EST_CA, EST_GO, EST_SO, EST_WCA, EST_CC, EST_OS, EST_CMLD = range(7)
 EST_NAMES = {"CA": EST_CA, "GO": EST_GO, "SO": EST_SO, "WCA": EST_WCA,
              "CC": EST_CC, "OS": EST_OS, "CMLD": EST_CMLD}
+
+CMODE_OFF, CMODE_INIT, CMODE_LEARN, CMODE_DETECT, CMODE_ALONE = range(5)
+CMODE_NAMES = {"OFF": CMODE_OFF, "INIT": CMODE_INIT, "LEARN": CMODE_LEARN,
+               "DETECT": CMODE_DETECT, "ALONE": CMODE_ALONE}
+CMODES_READING = (CMODE_LEARN, CMODE_DETECT, CMODE_ALONE)
+CMODES_WRITING = (CMODE_INIT, CMODE_LEARN, CMODE_DETECT, CMODE_ALONE)
+CMODES_TESTING = (CMODE_DETECT, CMODE_ALONE)
 
 RES_NONE, RES_DONE, RES_CONFIG, RES_BUS, RES_TIMEOUT, RES_ABORTED = range(6)
 
@@ -46,6 +62,22 @@ CFGERR_OSK = 8
 CFGERR_CAP = 9
 CFGERR_ALIGN = 10
 CFGERR_STRIDE = 11
+CFGERR_CMODE = 12
+CFGERR_CSHIFT = 13
+CFGERR_CALIGN = 14
+
+# ERR_INFO SOURCE codes, bits [6:4]
+ERR_SOURCE_LSB = 4
+ERR_SRC_CUBE = 0
+ERR_SRC_SNAP = 1
+ERR_SRC_MAP = 2
+ERR_SRC_GATHER = 3
+ERR_SRC_CMAP_READ = 4
+ERR_SRC_CMAP_WRITE = 5
+
+ARID_CUBE = 0
+ARID_SNAP = 1
+ARID_CMAP = 2
 
 # APB register offsets
 REG_ID = 0x0000
@@ -79,10 +111,18 @@ REG_REC_BASE_LO = 0x0128
 REG_REC_BASE_HI = 0x012C
 REG_SNAP_BASE_LO = 0x0130
 REG_SNAP_BASE_HI = 0x0134
+REG_JOB_CMAP = 0x0138
+REG_JOB_CMAP_TC = 0x013C
 REG_CHMASK0 = 0x0140
 REG_LOOK0 = 0x0180
 REG_LOOK_STRIDE = 0x0020
-ID_VALUE = 0x414E4D01
+REG_CMAP0 = 0x0200
+REG_CMAP_STRIDE = 0x0010
+REG_CMAP_CIN_LO = 0x0000
+REG_CMAP_CIN_HI = 0x0004
+REG_CMAP_COUT_LO = 0x0008
+REG_CMAP_COUT_HI = 0x000C
+ID_VALUE = 0x414E4D02
 
 CTRL_PUSH = 1 << 0
 CTRL_ABORT = 1 << 1
@@ -132,6 +172,11 @@ class Job:
     dstride: list = field(default_factory=lambda: [0] * MAX_LOOKS)
     rstride: list = field(default_factory=lambda: [CELL_BYTES] * MAX_LOOKS)
     map_base: list = field(default_factory=lambda: [0] * MAX_LOOKS)
+    cmode: int = CMODE_OFF
+    cshift: int = 0
+    tc: int = 0
+    cin: list = field(default_factory=lambda: [0] * MAX_LOOKS)
+    cout: list = field(default_factory=lambda: [0] * MAX_LOOKS)
 
     @classmethod
     def from_dict(cls, fields):
@@ -143,11 +188,13 @@ class Job:
                 raise KeyError("job has no field %r" % key)
             if key == "est" and isinstance(value, str):
                 value = EST_NAMES[value.upper()]
+            elif key == "cmode" and isinstance(value, str) and value.upper() in CMODE_NAMES:
+                value = CMODE_NAMES[value.upper()]
             elif isinstance(value, str):
                 value = int(value, 0)
             elif isinstance(value, list):
                 value = [int(v, 0) if isinstance(v, str) else v for v in value]
-            if key in ("cube_base", "dstride", "rstride", "map_base"):
+            if key in ("cube_base", "dstride", "rstride", "map_base", "cin", "cout"):
                 value = list(value) + [0] * (MAX_LOOKS - len(value))
             setattr(job, key, value)
         return job
@@ -172,6 +219,8 @@ class Job:
             (REG_REC_BASE_HI, (self.rec_base >> 32) & 0xFF),
             (REG_SNAP_BASE_LO, self.snap_base & WORD_MAX),
             (REG_SNAP_BASE_HI, (self.snap_base >> 32) & 0xFF),
+            (REG_JOB_CMAP, (self.cmode & 7) | (self.cshift & 0xF) << 8),
+            (REG_JOB_CMAP_TC, self.tc & TC_MAX),
         ]
         for index in range(CHANNELS // 32):
             writes.append((REG_CHMASK0 + 4 * index,
@@ -185,6 +234,14 @@ class Job:
                 (base + 0x0C, self.rstride[look] & WORD_MAX),
                 (base + 0x10, self.map_base[look] & WORD_MAX),
                 (base + 0x14, (self.map_base[look] >> 32) & 0xFF),
+            ]
+        for look in range(MAX_LOOKS):
+            base = REG_CMAP0 + REG_CMAP_STRIDE * look
+            writes += [
+                (base + REG_CMAP_CIN_LO, self.cin[look] & WORD_MAX),
+                (base + REG_CMAP_CIN_HI, (self.cin[look] >> 32) & 0xFF),
+                (base + REG_CMAP_COUT_LO, self.cout[look] & WORD_MAX),
+                (base + REG_CMAP_COUT_HI, (self.cout[look] >> 32) & 0xFF),
             ]
         return writes
 
@@ -205,6 +262,14 @@ class Memory:
         assert addr % BEAT_BYTES == 0 and len(data) % BEAT_BYTES == 0
         for offset in range(0, len(data), BEAT_BYTES):
             self.beats[(addr + offset) & ADDR_MASK] = data[offset:offset + BEAT_BYTES]
+
+    def write_masked(self, addr, data, mask):
+        """One beat, changing only the bytes whose mask byte is nonzero."""
+        old = bytearray(self.read(addr, BEAT_BYTES))
+        for index, keep in enumerate(mask):
+            if keep:
+                old[index] = data[index]
+        self.write(addr, old)
 
     def read(self, addr, length):
         assert addr % BEAT_BYTES == 0 and length % BEAT_BYTES == 0
@@ -257,6 +322,20 @@ def config_errors(job, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
         bits |= 1 << CFGERR_ALIGN
     if any(job.rstride[look] < CELL_BYTES for look in used):
         bits |= 1 << CFGERR_STRIDE
+    cmode = job.cmode & 7
+    if cmode > CMODE_ALONE:
+        bits |= 1 << CFGERR_CMODE
+    cshift = job.cshift & 0xF
+    if cmode in CMODES_READING and (cshift == 0 or cshift > CMAP_MAX_SHIFT):
+        bits |= 1 << CFGERR_CSHIFT
+    bases = []
+    for look in used:
+        if cmode in CMODES_WRITING:
+            bases.append(job.cout[look])
+        if cmode in CMODES_READING:
+            bases.append(job.cin[look])
+    if any(base % BEAT_BYTES for base in bases):
+        bits |= 1 << CFGERR_CALIGN
     return bits
 
 
@@ -477,6 +556,111 @@ def table_lookup(table, base, index):
     return flat[addr]
 
 
+# Clutter map
+
+def clutter_address(base, d, r=0):
+    return (base + CMAP_PITCH * d + CMAP_WORD_BYTES * r) & ADDR_MASK
+
+
+def clutter_runs(job, bases):
+    """Clutter runs (addr, beats) in issue order: rows, then 64-word chunks,
+    then looks. The read and the write sides use the same runs."""
+    runs = []
+    chunks = -(-job.range // CMAP_CHUNK_WORDS)
+    for d in range(job.doppler):
+        for chunk in range(chunks):
+            words = min(CMAP_CHUNK_WORDS, job.range - CMAP_CHUNK_WORDS * chunk)
+            for look in range(job.looks):
+                addr = clutter_address(bases[look], d, CMAP_CHUNK_WORDS * chunk)
+                runs.append((addr, -(-words // 4)))
+    return runs
+
+
+def read_clutter(job, mem):
+    """Input clutter levels (L, D, R) uint64, read whole beats from cin."""
+    beats = -(-job.range // 4)
+    levels = np.zeros((job.looks, job.doppler, job.range), dtype=np.uint64)
+    for look in range(job.looks):
+        for d in range(job.doppler):
+            raw = mem.read(clutter_address(job.cin[look], d), BEAT_BYTES * beats)
+            levels[look, d] = np.frombuffer(raw, dtype="<u8")[:job.range]
+    return levels
+
+
+def clutter_init(cut):
+    """C' = CUT*2^32 as uint64 (CUT is a 32-bit map word)."""
+    return np.asarray(cut, dtype=np.int64).astype(np.uint64) << np.uint64(LEVEL_FRACTION)
+
+
+def clutter_update(cut, level, shift):
+    """C' = C + floor((CUT*2^32 - C) / 2^s), exactly, in uint64.
+
+    We work on the magnitude of the difference so that nothing wraps. A falling
+    level moves down by the ceiling of |diff|/2^s, which is the floor of the
+    negative quotient.
+    """
+    target = clutter_init(cut)
+    level = np.asarray(level, dtype=np.uint64)
+    step = np.uint64(shift)
+    rising = target >= level
+    distance = np.maximum(target, level) - np.minimum(target, level)
+    down = (distance >> step) + ((distance & ((np.uint64(1) << step) - np.uint64(1)))
+                                 != 0).astype(np.uint64)
+    return np.where(rising, level + (distance >> step), level - down)
+
+
+def clutter_test(cut, level, tc):
+    """CUT*2^32 >= Tc*floor(C/2^16), exactly.
+
+    For Tc > 0 and integers, Tc*q <= X holds exactly when q <= floor(X/Tc), which
+    keeps the 72-bit product out of the arithmetic.
+    """
+    level = np.asarray(level, dtype=np.uint64)
+    if tc == 0:
+        return np.ones(level.shape, dtype=bool)
+    bound = clutter_init(cut) // np.uint64(tc)
+    return (level >> np.uint64(TEST_FRACTION)) <= bound
+
+
+def pooled_clutter_test(cuts, levels, tc):
+    """sum(CUT_l)*2^32 >= Tc*sum(floor(C_l/2^16)) over the first axis, in
+    Python integers (the left side reaches 2^66)."""
+    cut_sum = np.sum(np.asarray(cuts, dtype=np.int64), axis=0).astype(object)
+    truncated = np.asarray(levels, dtype=np.uint64) >> np.uint64(TEST_FRACTION)
+    level_sum = np.sum(truncated, axis=0).astype(object)
+    return np.asarray((cut_sum << LEVEL_FRACTION) >= tc * level_sum, dtype=bool)
+
+
+def clutter_levels(job, maps, levels):
+    """Output clutter levels (L, D, R) uint64 of a job, None when Off."""
+    cmode = job.cmode & 7
+    if cmode == CMODE_INIT:
+        return clutter_init(maps[:job.looks])
+    if cmode in CMODES_READING:
+        return clutter_update(maps[:job.looks], levels, job.cshift & 0xF)
+    return None
+
+
+def clutter_writes(job, levels):
+    """Every beat of the clutter rows at cout: (addr, data, mask). The last beat
+    of a row carries R mod 4 words when R is not a multiple of 4."""
+    out = []
+    beats = -(-job.range // 4)
+    tail = job.range % 4
+    full = b"\xff" * BEAT_BYTES
+    partial = b"\xff" * (CMAP_WORD_BYTES * tail) + bytes(BEAT_BYTES - CMAP_WORD_BYTES * tail)
+    for look in range(job.looks):
+        for d in range(job.doppler):
+            row = levels[look, d].astype("<u8").tobytes()
+            row += bytes(BEAT_BYTES * beats - len(row))
+            base = clutter_address(job.cout[look], d)
+            for beat in range(beats):
+                mask = partial if tail and beat == beats - 1 else full
+                out.append(((base + BEAT_BYTES * beat) & ADDR_MASK,
+                            row[BEAT_BYTES * beat:BEAT_BYTES * (beat + 1)], mask))
+    return out
+
+
 @dataclass
 class Decisions:
     looks: list          # per look: dict of window sums, z, m, n, decided
@@ -485,16 +669,31 @@ class Decisions:
     pooled: dict = None
 
 
-def decide(job, maps, table):
-    """Per-look decisions, fused decision and fused power of a whole frame."""
+def decide(job, maps, table, levels=None):
+    """Per-look decisions, fused decision and fused power of a whole frame.
+
+    levels holds the input clutter levels (L, D, R), needed in Detect and Alone.
+    Each look keeps its spatial decision and, in those modes, its clutter test.
+    """
+    cmode = job.cmode & 7
+    testing = cmode in CMODES_TESTING
+    if testing and levels is None:
+        raise ValueError("Detect and Alone need the input clutter levels")
     per_look = []
     scale = cut_scale(job.est)
     for look in range(job.looks):
         sums = window_sums(maps[look], job.tr, job.gr, job.td, job.gd, job.censor)
         z, m, n = estimate(job, sums, maps[look])
         multiplier = table_lookup(table, job.trow * TROW_ENTRIES, n)
-        decided = test_decision(sums["CUT"], m, scale, multiplier, z)
-        per_look.append(dict(sums=sums, z=z, m=m, n=n, decided=decided))
+        spatial = test_decision(sums["CUT"], m, scale, multiplier, z)
+        entry = dict(sums=sums, z=z, m=m, n=n, spatial=spatial, decided=spatial)
+        if testing:
+            entry["clutter"] = clutter_test(maps[look], levels[look], job.tc)
+            if cmode == CMODE_DETECT:
+                entry["decided"] = spatial & entry["clutter"]
+            else:
+                entry["decided"] = entry["clutter"]
+        per_look.append(entry)
 
     fused_power = np.sum(maps[:job.looks], axis=0)
     pooled = None
@@ -503,8 +702,15 @@ def decide(job, maps, table):
         m_pool = sum(p["m"] for p in per_look)
         n_pool = sum(p["n"] for p in per_look)
         multiplier = table_lookup(table, job.pregion * POOL_ENTRIES, n_pool)
-        fused = test_decision(fused_power, m_pool, scale, multiplier, z_pool)
-        pooled = dict(z=z_pool, m=m_pool, n=n_pool)
+        spatial = test_decision(fused_power, m_pool, scale, multiplier, z_pool)
+        pooled = dict(z=z_pool, m=m_pool, n=n_pool, spatial=spatial)
+        fused = spatial
+        if testing:
+            pooled["clutter"] = pooled_clutter_test(maps[:job.looks], levels, job.tc)
+            if cmode == CMODE_DETECT:
+                fused = spatial & pooled["clutter"]
+            else:
+                fused = pooled["clutter"]
     else:
         votes = sum(p["decided"].astype(np.int64) for p in per_look)
         fused = votes >= job.fuse_k
@@ -629,6 +835,7 @@ class JobResult:
     decisions: Decisions = None
     writes: dict = field(default_factory=dict)    # beat addr -> (data, mask)
     records: dict = field(default_factory=dict)   # beat addr -> record image
+    clutter: np.ndarray = None   # output levels (L, D, R) of Python ints
 
     @property
     def status_word(self):
@@ -662,11 +869,17 @@ def run_job(job, mem, table, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
         return JobResult(status=RES_CONFIG, cfg_err=cfg_err, tag=job.tag)
 
     maps, sat_count = integrate(job, mem)
-    decisions = decide(job, maps, table)
+    levels = read_clutter(job, mem) if (job.cmode & 7) in CMODES_READING else None
+    decisions = decide(job, maps, table, levels)
     result = JobResult(status=RES_DONE, sat_count=sat_count, tag=job.tag,
                        maps=maps, decisions=decisions)
     for addr, data, mask in map_writes(job, maps):
         result.writes[addr] = (data, mask)
+    updated = clutter_levels(job, maps, levels)
+    if updated is not None:
+        result.clutter = updated.astype(object)
+        for addr, data, mask in clutter_writes(job, updated):
+            result.writes[addr] = (data, mask)
 
     full = b"\xff" * BEAT_BYTES
     count = 0

@@ -23,6 +23,10 @@ PFA_TOLERANCE = 0.10
 PD_TOLERANCE = 0.02
 PD_TRIALS = 200_000
 SNR_DB = (5.0, 10.0, 13.0, 16.0, 20.0)
+CLUTTER_SHIFTS = (3, 5)
+CLUTTER_CELLS = 100_000
+CLUTTER_FRAMES = 200
+SETTLE_WEIGHTS = 20
 
 
 def map_words(rng, shape, mean):
@@ -90,6 +94,34 @@ def detection_probability(rng, snr_db, looks, fuse_k, pfa_look):
     return measured, single ** looks if fuse_k == looks else None
 
 
+def clutter_map_rates(rng, shift, tc):
+    """Clutter-test alarm rate and Swerling 1 detection rates of one shift.
+
+    The map starts from an Init frame and settles over 20/w noise frames, after
+    which the alarms of CLUTTER_FRAMES frames are counted. A last frame then
+    puts a one-frame target in every cell, each SNR on its own share of the
+    cells, against the steady-state map that never saw a target. No frame
+    follows it, so the target never reaches a measured map.
+    """
+    cells = CLUTTER_CELLS
+    level = am.clutter_init(map_words(rng, cells, NOISE_MEAN))
+    for _ in range(SETTLE_WEIGHTS << shift):
+        level = am.clutter_update(map_words(rng, cells, NOISE_MEAN), level, shift)
+
+    alarms = 0
+    for _ in range(CLUTTER_FRAMES):
+        cut = map_words(rng, cells, NOISE_MEAN)
+        alarms += int(am.clutter_test(cut, level, tc).sum())
+        level = am.clutter_update(cut, level, shift)
+
+    group = np.arange(cells) % len(SNR_DB)
+    gain = 1.0 + 10.0 ** (np.asarray(SNR_DB)[group] / 10.0)
+    cut = map_words(rng, cells, NOISE_MEAN * gain)
+    detected = am.clutter_test(cut, level, tc)
+    detection = [float(detected[group == index].mean()) for index in range(len(SNR_DB))]
+    return alarms / (cells * CLUTTER_FRAMES), cells * CLUTTER_FRAMES, detection
+
+
 def main():
     start = time.time()
     rng = np.random.default_rng(20240)
@@ -122,6 +154,25 @@ def main():
         verdict(abs(measured - expected) <= PD_TOLERANCE,
                 "pd AND two looks N=16 SNR %4.1f dB: %.4f (product form %.4f, limit 0.02)"
                 % (snr_db, measured, expected))
+
+    for shift in CLUTTER_SHIFTS:
+        clutter_start = time.time()
+        tc = thresholds.clutter_entry(DESIGN_PFA, shift)
+        multiplier = tc / 65536.0
+        rate, cell_frames, detection = clutter_map_rates(rng, shift, tc)
+        expected = thresholds.pfa_clutter_map(multiplier, shift)
+        error = rate / expected - 1.0
+        verdict(abs(error) <= PFA_TOLERANCE,
+                "pfa clutter map s=%d Tc %06X %d cell-frames: %.4e "
+                "(product %.4e, %+.1f%%, limit 10%%)"
+                % (shift, tc, cell_frames, rate, expected, 100 * error))
+        for snr_db, measured in zip(SNR_DB, detection):
+            snr = 10.0 ** (snr_db / 10.0)
+            expected = thresholds.pfa_clutter_map(multiplier / (1.0 + snr), shift)
+            verdict(abs(measured - expected) <= PD_TOLERANCE,
+                    "pd clutter map s=%d SNR %4.1f dB: %.4f (product %.4f, limit 0.02)"
+                    % (shift, snr_db, measured, expected))
+        print("clutter map s=%d: %.1f s" % (shift, time.time() - clutter_start))
 
     print("elapsed %.1f s" % (time.time() - start))
     print("%d passed, %d failed" % (passed, failed))

@@ -492,3 +492,308 @@ def test_estimators_against_cell_by_cell(seed):
             for r in range(length):
                 want = naive_cell(power, d, r, job)
                 assert (int(z[d, r]), int(m[d, r]), int(n[d, r])) == want, (est, d, r)
+
+
+# Clutter map
+
+UNIT = 1 << 32
+
+
+@pytest.mark.parametrize("level, cut, shift, expected", [
+    (0, 5, 3, 2684354560),                                # 5*2^32/8
+    (0, 2**32 - 1, 1, 9223372034707292160),               # (2^32-1)*2^31
+    (2**64 - 1, 0, 1, 9223372036854775807),               # -(2^63-0.5) floors to -2^63
+    (2**64 - 1, 0, 8, 18374686479671623679),              # 2^64-1-2^56
+    (2**64 - 1, 2**32 - 1, 1, 18446744071562067967),      # 2^64-1-2^31
+    (7, 0, 2, 5),                                         # -7/4 floors to -2, not -1
+    (10 * UNIT + 1, 10, 1, 10 * UNIT),                    # -1/2 floors to -1
+    (5, 0, 8, 4),                                         # -5/256 floors to -1
+    (1, 1, 8, 16777216),                                  # (2^32-1)/256 floors to 2^24-1
+    (3 * UNIT, 3, 5, 3 * UNIT),                           # no change
+])
+def test_clutter_update_points(level, cut, shift, expected):
+    assert int(am.clutter_update(cut, level, shift)) == expected
+    row = am.clutter_update(np.array([cut, 0]), np.array([level, 0], dtype=np.uint64), shift)
+    assert [int(v) for v in row] == [expected, 0]
+
+
+def test_clutter_update_against_python_integers():
+    rng = np.random.default_rng(11)
+    cuts = [int(v) for v in rng.integers(0, 2**32, size=400)] + [0, 2**32 - 1] * 4
+    levels = [int(v) << 1 | int(b) for v, b in zip(rng.integers(0, 2**63, size=len(cuts)),
+                                                   rng.integers(0, 2, size=len(cuts)))]
+    levels[-4:] = [0, 2**64 - 1, 2**64 - 1, 0]
+    for shift in range(1, 9):
+        got = am.clutter_update(np.array(cuts), np.array(levels, dtype=np.uint64), shift)
+        for cut, level, value in zip(cuts, levels, got):
+            want = level + ((cut << 32) - level) // (1 << shift)
+            assert int(value) == want
+            assert min(level, cut << 32) <= want <= max(level, cut << 32)
+
+
+def test_clutter_init():
+    got = am.clutter_init(np.array([0, 1, 2**32 - 1]))
+    assert [int(v) for v in got] == [0, 4294967296, 18446744069414584320]
+
+
+@pytest.mark.parametrize("cut, level, tc, expected", [
+    (0, 2**64 - 1, 0, True),              # Tc = 0 passes every cell
+    (0, 0, 0, True),
+    (256, UNIT, 0xFFFFFF, True),          # 256*2^32 >= (2^24-1)*2^16
+    (255, UNIT, 0xFFFFFF, False),
+    (2**32 - 1, 2**64 - 1, 0xFFFFFF, False),
+    (0, 0xFFFF, 0xFFFFFF, True),          # floor(C/2^16) = 0
+    (3, 1 << 30, 0xC0000, True),          # 3 = 12.0 * 0.25, equal
+    (3, (1 << 30) + 0xFFFF, 0xC0000, True),
+    (3, (1 << 30) + 0x10000, 0xC0000, False),
+    (15, 15 * UNIT + 0xFFFF, 0x10000, True),
+    (15, 15 * UNIT + 0x10000, 0x10000, False),
+    (1 << 16, 2**64 - 1, 1, True),        # 2^48 >= 2^48-1
+    ((1 << 16) - 1, 2**64 - 1, 1, False),
+])
+def test_clutter_test_points(cut, level, tc, expected):
+    assert bool(am.clutter_test(cut, level, tc)) is expected
+    pair = am.clutter_test(np.array([cut, cut]), np.array([level, level], dtype=np.uint64), tc)
+    assert list(pair) == [expected, expected]
+
+
+@pytest.mark.parametrize("cuts, levels, tc, expected", [
+    ([1, 2], [UNIT + 0xFFFF, 2 * UNIT + 0xFFFF], 0x10000, True),     # 3 >= 3
+    ([1, 2], [UNIT, 2 * UNIT + 0x10000], 0x10000, False),
+    ([2**32 - 1] * 2, [2**64 - 1] * 2, 0xFFFFFF, False),
+    ([2**32 - 1] * 2, [2**64 - 1] * 2, 1, True),
+    # both sides equal at 4*(2^32-1)*2^32, above 2^65
+    ([2**32 - 1] * 4, [(2**32 - 1) * UNIT + 0xFFFF] * 4, 0x10000, True),
+    ([2**32 - 1] * 4, [2**64 - 1] * 4, 0x10000, False),
+    ([0, 0], [2**64 - 1] * 2, 0, True),
+])
+def test_pooled_clutter_test_points(cuts, levels, tc, expected):
+    got = am.pooled_clutter_test(np.array(cuts).reshape(-1, 1),
+                                 np.array(levels, dtype=np.uint64).reshape(-1, 1), tc)
+    assert list(got) == [expected]
+
+
+@pytest.mark.parametrize("fields, bits", [
+    (dict(cmode=4, cshift=1), 0),
+    (dict(cmode=5), 1 << am.CFGERR_CMODE),
+    (dict(cmode=7, cshift=0, cin=[16, 0, 0, 0], cout=[16, 0, 0, 0]), 1 << am.CFGERR_CMODE),
+    (dict(cmode="learn", cshift=0), 1 << am.CFGERR_CSHIFT),
+    (dict(cmode="DETECT", cshift=8), 0),
+    (dict(cmode="Alone", cshift=9), 1 << am.CFGERR_CSHIFT),
+    (dict(cmode="init", cshift=0), 0),
+    (dict(cmode="off", cshift=15), 0),
+    (dict(cmode="init", cshift=1, cout=[16, 0, 0, 0]), 1 << am.CFGERR_CALIGN),
+    (dict(cmode="init", cshift=1, cin=[16, 0, 0, 0]), 0),
+    (dict(cmode="learn", cshift=1, cin=[16, 0, 0, 0]), 1 << am.CFGERR_CALIGN),
+    (dict(cmode="learn", cshift=1, cin=[0x10_0000_0020, 0, 0, 0], cout=[2**40 - 32, 0, 0, 0]), 0),
+    (dict(cmode="off", cin=[16, 0, 0, 0], cout=[8, 0, 0, 0]), 0),
+    (dict(cmode="detect", cshift=1, cout=[0, 48, 0, 0]), 0),        # look 1 unused
+    (dict(looks=2, cmode="alone", cshift=2, cout=[0, 0x100000010, 0, 0]), 1 << am.CFGERR_CALIGN),
+    (dict(cmode="learn", cshift=0, cin=[8, 0, 0, 0]),
+     (1 << am.CFGERR_CSHIFT) | (1 << am.CFGERR_CALIGN)),
+])
+def test_clutter_config_errors(fields, bits):
+    base = dict(looks=1, range=40, doppler=8, tr=8, gr=1, td=1, gd=0, fuse_k=1,
+                dstride=[30720] * 4)
+    base.update(fields)
+    assert am.config_errors(job_with(**base)) == bits
+
+
+def test_clutter_registers():
+    job = job_with(cmode="Detect", cshift=5, tc=0x123456,
+                   cin=[0x12_3456_7800, 0x20], cout=["0xAB_0000_0040", 0, 0, 0x40])
+    writes = dict(job.register_writes())
+    assert job.cmode == am.CMODE_DETECT and job.cin[3] == 0 and job.cout[0] == 0xAB00000040
+    assert writes[0x138] == 0x503 and writes[0x13C] == 0x123456
+    assert [writes[0x200 + 4 * k] for k in range(4)] == [0x34567800, 0x12, 0x40, 0xAB]
+    assert [writes[0x210 + 4 * k] for k in range(4)] == [0x20, 0, 0, 0]
+    assert [writes[0x230 + 4 * k] for k in range(4)] == [0, 0, 0x40, 0]
+    assert all(a in writes for a in range(0x200, 0x240, 4))
+    assert am.ID_VALUE == 0x414E4D02
+
+
+def test_clutter_runs():
+    # R = 130: chunks of 64, 64 and 2 words, that is 16, 16 and 1 beats
+    job = job_with(looks=2, range=130, doppler=2)
+    runs = am.clutter_runs(job, [0x1000, 0x80000])
+    assert runs[:6] == [(0x1000, 16), (0x80000, 16), (0x1200, 16), (0x80200, 16),
+                        (0x1400, 1), (0x80400, 1)]
+    assert runs[6] == (0x2000, 16) and len(runs) == 12
+
+
+@pytest.mark.parametrize("length, last_words", [(4, 4), (5, 1), (6, 2), (7, 3), (8, 4)])
+def test_clutter_write_strobes(length, last_words):
+    job = job_with(looks=1, range=length, doppler=2, cout=[0x5000])
+    levels = np.arange(1, 2 * length + 1, dtype=np.uint64).reshape(1, 2, length) + np.uint64(2**63)
+    beats = am.clutter_writes(job, levels)
+    rows = (length + 3) // 4
+    assert [addr for addr, _, _ in beats] == \
+        [0x5000 + 32 * b for b in range(rows)] + [0x6000 + 32 * b for b in range(rows)]
+    for addr, data, mask in beats:
+        row, beat = (addr - 0x5000) // 4096, (addr % 4096) // 32
+        words = last_words if beat == rows - 1 else 4
+        assert mask == b"\xff" * (8 * words) + b"\x00" * (32 - 8 * words)
+        for k in range(words):
+            value = 2**63 + 1 + row * length + 4 * beat + k
+            assert data[8 * k:8 * k + 8] == value.to_bytes(8, "little")
+
+
+def two_look_cube(mem, values):
+    """Cells r of look l at 0x1000 + 0x2000*l + 768*r with channel 0 = (I, Q)."""
+    for look, (i, q) in enumerate(values):
+        for r in range(6):
+            cell = np.zeros((am.CHANNELS, 2), dtype="<i2")
+            cell[0] = (i, q)
+            mem.write(0x1000 + 0x2000 * look + 768 * r, cell.tobytes())
+
+
+def words_to_bytes(words):
+    return b"".join(int(w).to_bytes(8, "little") for w in words)
+
+
+def test_pooled_detect_with_zero_pooled_region():
+    # Two looks, CUT 10 (3^2+1^2) and 20 (4^2+2^2) everywhere, T = 0 everywhere,
+    # so every spatial test passes and only the clutter tests decide.
+    fields = dict(looks=2, est=am.EST_CA, pooled=1, fuse_k=0, range=6, doppler=1,
+                  tr=1, gr=0, td=0, gd=0, filter=0, chmask=1, shift=0, cap=8,
+                  cube_base=[0x1000, 0x3000], dstride=[4608, 4608],
+                  map_base=[0x10000, 0x11000], rec_base=0x20000, snap_base=0x30000,
+                  cmode="detect", cshift=1, tc=0x10000,
+                  cin=[0x40000, 0x50000], cout=[0x60000, 0x70000])
+    mem = am.Memory()
+    two_look_cube(mem, [(3, 1), (4, 2)])
+    filler = 0x1111111111111111
+    look0 = [0, 15 * UNIT + 0xFFFF, 15 * UNIT, 40 * UNIT, 5 * UNIT, 2**64 - 1, filler, filler]
+    look1 = [0, 15 * UNIT, 15 * UNIT + 0x10000, 0, 25 * UNIT, 0, filler, filler]
+    mem.write(0x40000, words_to_bytes(look0))
+    mem.write(0x50000, words_to_bytes(look1))
+    table = [0] * am.TABLE_ENTRIES
+
+    result = am.run_job(job_with(**fields), mem, table)
+    assert result.status == am.RES_DONE
+    # pooled: 30 against 0, 30, 30+2^-16, 40, 30, 2^32-2^-16 units
+    assert [det["r"] for det in result.detections] == [0, 1, 4]
+    assert [det["mask"] for det in result.detections] == [3, 2, 1]
+    assert [det["npart"] for det in result.detections] == [2, 2, 2]
+    masks = [bool(v) for v in result.decisions.looks[0]["decided"][0]], \
+        [bool(v) for v in result.decisions.looks[1]["decided"][0]]
+    assert masks == ([True, False, False, False, True, False],
+                     [True, True, True, True, False, True])
+    record = result.records[0x20020]
+    assert int.from_bytes(record[4:8], "little") >> 16 & 0xF == 2
+
+    # s = 1: C + floor((CUT*2^32 - C)/2)
+    want0 = [5 * UNIT, 25 * 2**31 + 0x7FFF, 25 * 2**31, 25 * UNIT, 15 * 2**31,
+             2**63 + 5 * UNIT - 1]
+    want1 = [10 * UNIT, 35 * 2**31, 35 * 2**31 + 2**15, 10 * UNIT, 45 * 2**31, 10 * UNIT]
+    assert [int(v) for v in result.clutter[0, 0]] == want0
+    assert [int(v) for v in result.clutter[1, 0]] == want1
+    half = b"\xff" * 16 + b"\x00" * 16
+    for base, want in ((0x60000, want0), (0x70000, want1)):
+        assert result.writes[base] == (words_to_bytes(want[:4]), b"\xff" * 32)
+        assert result.writes[base + 32] == (words_to_bytes(want[4:]) + bytes(16), half)
+        assert [a for a in result.writes if base <= a < base + 4096] == [base, base + 32]
+
+    # The same frame with the map off declares all six cells
+    fields["cmode"] = "off"
+    plain = am.run_job(job_with(**fields), mem, table)
+    assert plain.record_count == 6 and plain.clutter is None
+    assert not any(0x60000 <= a < 0x80000 for a in plain.writes)
+
+
+def clutter_pair():
+    """Maps and levels of the two-look frame above, for decide."""
+    maps = np.array([[[10] * 6], [[20] * 6]], dtype=np.int64)
+    levels = np.array([[[0, 15 * UNIT + 0xFFFF, 15 * UNIT, 40 * UNIT, 5 * UNIT, 2**64 - 1]],
+                       [[0, 15 * UNIT, 15 * UNIT + 0x10000, 0, 25 * UNIT, 0]]], dtype=np.uint64)
+    return maps, levels
+
+
+@pytest.mark.parametrize("cmode, pooled, fuse_k, entry, expected", [
+    ("alone", 1, 0, am.TENTRY_MAX, [1, 1, 0, 0, 1, 0]),   # pooled clutter test alone
+    ("detect", 1, 0, am.TENTRY_MAX, [0] * 6),             # pooled spatial test fails
+    ("alone", 0, 2, am.TENTRY_MAX, [1, 0, 0, 0, 0, 0]),   # both looks' clutter tests
+    ("alone", 0, 1, am.TENTRY_MAX, [1] * 6),
+    ("detect", 0, 1, 0, [1] * 6),
+    ("detect", 0, 2, 0, [1, 0, 0, 0, 0, 0]),
+    ("detect", 0, 1, am.TENTRY_MAX, [0] * 6),
+    ("learn", 0, 2, am.TENTRY_MAX, [0] * 6),              # spatial only
+    ("learn", 0, 2, 0, [1] * 6),
+])
+def test_fusion_with_clutter(cmode, pooled, fuse_k, entry, expected):
+    maps, levels = clutter_pair()
+    job = job_with(looks=2, est=am.EST_CA, pooled=pooled, fuse_k=fuse_k, range=6, doppler=1,
+                   tr=1, gr=0, td=0, gd=0, cmode=cmode, cshift=1, tc=0x10000)
+    decisions = am.decide(job, maps, [entry] * am.TABLE_ENTRIES, levels)
+    assert [int(v) for v in decisions.fused[0]] == expected
+
+
+def test_alone_declares_with_every_cell_censored():
+    power = np.full((1, 1, 5), 100, dtype=np.int64)
+    levels = np.array([[[0, 100 * UNIT, 100 * UNIT + 0x10000, 50 * UNIT, 2**64 - 1]]],
+                      dtype=np.uint64)
+    table = [0] * am.TABLE_ENTRIES
+    fields = dict(looks=1, est=am.EST_CC, censor=50, fuse_k=1, range=5, doppler=1,
+                  tr=1, gr=0, td=0, gd=0, cshift=3, tc=0x10000)
+    alone = am.decide(job_with(cmode="alone", **fields), power, table, levels)
+    assert [int(v) for v in alone.looks[0]["m"][0]] == [0] * 5
+    assert [bool(v) for v in alone.fused[0]] == [True, True, False, True, False]
+    fields_out, _ = am.detection_record(job_with(cmode="alone", **fields), alone, 0, 0)
+    assert (fields_out["mask"], fields_out["npart"], fields_out["snr"]) == (1, 1, 0)
+    for cmode in ("detect", "off"):
+        other = am.decide(job_with(cmode=cmode, **fields), power, table, levels)
+        assert not other.fused.any()
+
+
+def test_init_and_learn_write_every_cell():
+    fields = dict(looks=2, est=am.EST_CA, fuse_k=1, range=6, doppler=1, tr=1, gr=0,
+                  td=0, gd=0, filter=0, chmask=1, shift=0, cap=8,
+                  cube_base=[0x1000, 0x3000], dstride=[4608, 4608],
+                  map_base=[0x10000, 0x11000], rec_base=0x20000, snap_base=0x30000,
+                  cshift=1, cin=[0x40000, 0x50000], cout=[0x40000, 0x70000])
+    mem = am.Memory()
+    two_look_cube(mem, [(3, 1), (4, 2)])
+    table = [am.TENTRY_MAX] * am.TABLE_ENTRIES
+
+    # Init reads nothing, so a misaligned input base is not checked
+    init = am.run_job(job_with(cmode="init", **dict(fields, cin=[16, 16, 0, 0])), mem, table)
+    assert init.status == am.RES_DONE
+    assert [int(v) for v in init.clutter[0, 0]] == [10 * UNIT] * 6
+    assert init.writes[0x70020] == (words_to_bytes([20 * UNIT] * 2) + bytes(16),
+                                    b"\xff" * 16 + b"\x00" * 16)
+
+    # Learn on unwritten memory reads 0xA5 bytes, and the map is updated in place
+    fill = 0xA5A5A5A5A5A5A5A5
+    learn = am.run_job(job_with(cmode="learn", **fields), mem, table)
+    # the difference is -0xA5A5A59BA5A5A5A5, odd, so the level falls by 0x52D2D2CDD2D2D2D3
+    low = 0x52D2D2D7D2D2D2D2
+    assert low == fill + ((10 << 32) - fill) // 2
+    assert [int(v) for v in learn.clutter[0, 0]] == [low] * 6
+    assert learn.writes[0x40000][0] == words_to_bytes([low] * 4)
+    assert learn.record_count == 0
+    assert [bool(v) for v in learn.decisions.looks[0]["decided"][0]] == [False] * 6
+
+
+def test_clutter_product_against_simulation():
+    # An exponentially weighted average of unit exponentials, w = 1/2, T = 6
+    rng = np.random.default_rng(12)
+    weights = 0.5 * 0.5 ** np.arange(40)
+    level = rng.exponential(size=(200000, 40)) @ weights
+    simulated = np.mean(np.exp(-6.0 * level))
+    assert th.pfa_clutter_map(6.0, 1) == pytest.approx(simulated, rel=0.02)
+    # with w -> 0 the map is the mean itself, so the rate tends to exp(-T)
+    assert th.pfa_clutter_map(9.0, 16) == pytest.approx(math.exp(-9.0), rel=1e-3)
+    assert th.pfa_clutter_map(0.0, 3) == 1.0
+
+
+def test_clutter_entry_meets_design_rate():
+    for shift in (3, 5):
+        code = th.clutter_entry(1e-4, shift)
+        assert th.pfa_clutter_map(code / 65536.0, shift) <= 1e-4
+        assert th.pfa_clutter_map((code - 1) / 65536.0, shift) > 1e-4
+
+
+def test_masked_write_keeps_unstrobed_bytes():
+    mem = am.Memory()
+    mem.write_masked(0x40, bytes(range(32)), b"\xff" * 16 + b"\x00" * 16)
+    assert mem.read(0x40, 32) == bytes(range(16)) + b"\xa5" * 16

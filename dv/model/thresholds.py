@@ -169,6 +169,27 @@ def cmld_terms(n, rank):
     return [((rank - i) / (n - i), 1) for i in range(rank)]
 
 
+def pfa_clutter_map(multiplier, shift):
+    """Nitzberg's steady-state product prod_{k>=0} 1/(1 + T w (1-w)^k), w = 2^-s.
+
+    The map is a sum of past cells weighted w(1-w)^k, so the test CUT >= T*C on
+    unit-mean exponentials has the Laplace transform of C at T as its rate. We
+    stop once the remaining terms, about term/w in all, are below 1e-16.
+    """
+    weight = 2.0 ** -shift
+    term = multiplier * weight
+    log_total = 0.0
+    while term > 1e-16 * weight:
+        log_total -= math.log1p(term)
+        term *= 1.0 - weight
+    return math.exp(log_total)
+
+
+def clutter_entry(pfa, shift):
+    """24-bit Tc code of the clutter test for a design false-alarm rate."""
+    return to_entry(solve(lambda t: pfa_clutter_map(t, shift), pfa))
+
+
 # Window shapes
 
 def window_shapes(job):
