@@ -1,11 +1,12 @@
-// AXI4 write master for the map writer and gather
+// AXI4 write master for the map writer, gather and the clutter map
 //
-// Map rows and gather requests each have a splitter and a beat buffer. A
-// burst is offered to AW only when every one of its beats is already in its
-// source buffer, so W never waits for data once AW is out. Bursts of the two
-// sources alternate when both are ready. W follows AW order, and since there
-// is one AWID the B responses come back in that order too, which lets one
-// queue tell each B its address, its source and whether it ends a request.
+// Map rows, gather requests and clutter rows each have a splitter and a beat
+// buffer. A burst is offered to AW only when every one of its beats is
+// already in its source buffer, so W never waits for data once AW is out.
+// AW grants go round robin over the three sources. W follows AW order, and
+// since there is one AWID the B responses come back in that order too, which
+// lets one queue tell each B its address, its source and whether it ends a
+// request.
 
 `include "anm_defs.vh"
 
@@ -14,67 +15,82 @@ module anm_axi_wr #(
     parameter BUF_BEATS       = 32,
     parameter REQ_DEPTH       = 4
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire [  `ANM_JOB_W-1:0] job_cfg,
-    input  wire                    job_clear,
-    input  wire                    unwind,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [     `ANM_JOB_W-1:0] job_cfg,
+    input  wire                       job_clear,
+    input  wire                       unwind,
     // Map words from integ
-    input  wire                    map_valid,
-    output wire                    map_ready,
-    input  wire [ `ANM_WORD_W-1:0] map_word,
-    input  wire [ `ANM_LOOK_W-1:0] map_look,
-    input  wire                    map_row_end,
-    output wire                    map_row_ack,
+    input  wire                       map_valid,
+    output wire                       map_ready,
+    input  wire [    `ANM_WORD_W-1:0] map_word,
+    input  wire [    `ANM_LOOK_W-1:0] map_look,
+    input  wire                       map_row_end,
+    output wire                       map_row_ack,
     // Gather writes
-    input  wire                    gw_req_valid,
-    output wire                    gw_req_ready,
-    input  wire [ `ANM_ADDR_W-1:0] gw_req_addr,
-    input  wire [`ANM_BEATS_W-1:0] gw_req_beats,
-    input  wire                    gw_data_valid,
-    output wire                    gw_data_ready,
-    input  wire [ `ANM_DATA_W-1:0] gw_data,
-    output wire                    gw_ack,
+    input  wire                       gw_req_valid,
+    output wire                       gw_req_ready,
+    input  wire [    `ANM_ADDR_W-1:0] gw_req_addr,
+    input  wire [   `ANM_BEATS_W-1:0] gw_req_beats,
+    input  wire                       gw_data_valid,
+    output wire                       gw_data_ready,
+    input  wire [    `ANM_DATA_W-1:0] gw_data,
+    output wire                       gw_ack,
+    // Clutter map writes
+    input  wire                       cw_req_valid,
+    output wire                       cw_req_ready,
+    input  wire [    `ANM_ADDR_W-1:0] cw_req_addr,
+    input  wire [   `ANM_BEATS_W-1:0] cw_req_beats,
+    input  wire [`ANM_CM_WORDS_W-1:0] cw_req_last_words,
+    input  wire                       cw_data_valid,
+    output wire                       cw_data_ready,
+    input  wire [    `ANM_DATA_W-1:0] cw_data,
+    output wire                       cw_ack,
     // AXI write address
-    output wire                    m_axi_awvalid,
-    input  wire                    m_axi_awready,
-    output wire [   `ANM_ID_W-1:0] m_axi_awid,
-    output wire [ `ANM_ADDR_W-1:0] m_axi_awaddr,
-    output wire [  `ANM_LEN_W-1:0] m_axi_awlen,
-    output wire [             2:0] m_axi_awsize,
-    output wire [             1:0] m_axi_awburst,
-    output wire [             3:0] m_axi_awcache,
-    output wire [             2:0] m_axi_awprot,
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [      `ANM_ID_W-1:0] m_axi_awid,
+    output wire [    `ANM_ADDR_W-1:0] m_axi_awaddr,
+    output wire [     `ANM_LEN_W-1:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire [                3:0] m_axi_awcache,
+    output wire [                2:0] m_axi_awprot,
     // AXI write data
-    output wire                    m_axi_wvalid,
-    input  wire                    m_axi_wready,
-    output wire [ `ANM_DATA_W-1:0] m_axi_wdata,
-    output wire [ `ANM_STRB_W-1:0] m_axi_wstrb,
-    output wire                    m_axi_wlast,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    output wire [    `ANM_DATA_W-1:0] m_axi_wdata,
+    output wire [    `ANM_STRB_W-1:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
     // AXI write response
-    input  wire                    m_axi_bvalid,
-    output wire                    m_axi_bready,
-    input  wire [   `ANM_ID_W-1:0] m_axi_bid,
-    input  wire [             1:0] m_axi_bresp,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+    input  wire [      `ANM_ID_W-1:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
     // Status
-    output wire                    err_valid,
-    output wire [             1:0] err_resp,
-    output wire [ `ANM_ADDR_W-1:0] err_addr,
-    output wire                    err_source,
-    output wire [ `ANM_OUTS_W-1:0] outstanding,
-    output wire                    idle
+    output wire                       err_valid,
+    output wire [                1:0] err_resp,
+    output wire [    `ANM_ADDR_W-1:0] err_addr,
+    output wire [ `ANM_ERR_SRC_W-1:0] err_source,
+    output wire [    `ANM_OUTS_W-1:0] outstanding,
+    output wire                       idle
 );
 
   localparam LEN_W = 5;
-  localparam SRC_MAP = 1'b0;
-  localparam SRC_GATHER = 1'b1;
+  localparam SRC_W = 2;
+  localparam [SRC_W-1:0] SRC_MAP = 2'd0;
+  localparam [SRC_W-1:0] SRC_GATHER = 2'd1;
+  localparam [SRC_W-1:0] SRC_CMAP = 2'd2;
+  localparam WORDS_W = `ANM_CM_WORDS_W;
+  localparam [WORDS_W-1:0] WORDS_FULL = 3'd4;
   localparam BUF_COUNT_W = $clog2(BUF_BEATS + 4);
   localparam REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
   localparam QUEUE_COUNT_W = $clog2(MAX_OUTSTANDING + 1);
   localparam REQ_W = `ANM_ADDR_W + `ANM_BEATS_W;
+  localparam CREQ_W = REQ_W + WORDS_W;
   localparam MAP_W = `ANM_DATA_W + 3;
-  localparam WQ_W = 1 + LEN_W;
-  localparam BQ_W = `ANM_ADDR_W + 2;
+  localparam WQ_W = SRC_W + WORDS_W + LEN_W;
+  localparam BQ_W = `ANM_ADDR_W + SRC_W + 1;
   localparam AVAIL_W = BUF_COUNT_W + 1;
   localparam [31:0] MAX_WORD = MAX_OUTSTANDING;
   localparam [`ANM_OUTS_W-1:0] OUTS_LIMIT = MAX_WORD[`ANM_OUTS_W-1:0];
@@ -144,11 +160,16 @@ module anm_axi_wr #(
   wire gq_valid;
   wire [REQ_W-1:0] gq_head;
   wire gq_in_ready;
+  wire cq_valid;
+  wire [CREQ_W-1:0] cq_head;
+  wire cq_in_ready;
   wire sm_cmd_ready;
   wire sg_cmd_ready;
+  wire sc_cmd_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REQ_COUNT_W-1:0] mq_count;
   wire [REQ_COUNT_W-1:0] gq_count;
+  wire [REQ_COUNT_W-1:0] cq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   anm_fifo #(
@@ -168,8 +189,9 @@ module anm_axi_wr #(
       .count    (mq_count)
   );
 
-  // Gather requests are taken and dropped while unwinding
+  // Gather and clutter requests are taken and dropped while unwinding
   assign gw_req_ready = take_in && (unwind || gq_in_ready);
+  assign cw_req_ready = take_in && (unwind || cq_in_ready);
 
   anm_fifo #(
       .WIDTH  (REQ_W),
@@ -188,6 +210,23 @@ module anm_axi_wr #(
       .count    (gq_count)
   );
 
+  anm_fifo #(
+      .WIDTH  (CREQ_W),
+      .DEPTH  (REQ_DEPTH),
+      .COUNT_W(REQ_COUNT_W)
+  ) u_cmap_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush_req),
+      .in_valid (cw_req_valid && take_in && !unwind),
+      .in_ready (cq_in_ready),
+      .in_data  ({cw_req_addr, cw_req_beats, cw_req_last_words}),
+      .out_valid(cq_valid),
+      .out_ready(sc_cmd_ready),
+      .out_data (cq_head),
+      .count    (cq_count)
+  );
+
   // Splitters
   wire sm_valid;
   wire sm_take;
@@ -199,6 +238,11 @@ module anm_axi_wr #(
   wire [`ANM_ADDR_W-1:0] sg_addr;
   wire [LEN_W-1:0] sg_beats;
   wire sg_last;
+  wire sc_valid;
+  wire sc_take;
+  wire [`ANM_ADDR_W-1:0] sc_addr;
+  wire [LEN_W-1:0] sc_beats;
+  wire sc_last;
 
   anm_axi_split #(
       .SINGLE_MAX(`ANM_BURST_BEATS),
@@ -238,6 +282,34 @@ module anm_axi_wr #(
       .burst_last (sg_last)
   );
 
+  anm_axi_split #(
+      .SINGLE_MAX(`ANM_BURST_BEATS),
+      .MAX_BEATS (`ANM_BURST_BEATS),
+      .LEN_W     (LEN_W)
+  ) u_split_cmap (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush_req),
+      .cmd_valid  (cq_valid),
+      .cmd_ready  (sc_cmd_ready),
+      .cmd_addr   (cq_head[(`ANM_BEATS_W+WORDS_W)+:`ANM_ADDR_W]),
+      .cmd_beats  (cq_head[WORDS_W+:`ANM_BEATS_W]),
+      .burst_valid(sc_valid),
+      .burst_take (sc_take),
+      .burst_addr (sc_addr),
+      .burst_beats(sc_beats),
+      .burst_last (sc_last)
+  );
+
+  // Words in the last beat of the clutter request in the splitter
+  reg [WORDS_W-1:0] cmap_words_reg;
+
+  always @(posedge clk) begin
+    if (cq_valid && sc_cmd_ready) begin
+      cmap_words_reg <= cq_head[WORDS_W-1:0];
+    end
+  end
+
   // Beat buffers
   wire mb_out_valid;
   wire mb_pop;
@@ -246,8 +318,13 @@ module anm_axi_wr #(
   wire gb_out_valid;
   wire gb_pop;
   wire [`ANM_DATA_W-1:0] gb_head;
+  wire cb_in_ready;
+  wire cb_out_valid;
+  wire cb_pop;
+  wire [`ANM_DATA_W-1:0] cb_head;
   wire [BUF_COUNT_W-1:0] mb_count;
   wire [BUF_COUNT_W-1:0] gb_count;
+  wire [BUF_COUNT_W-1:0] cb_count;
 
   anm_fifo #(
       .WIDTH  (MAP_W),
@@ -267,6 +344,7 @@ module anm_axi_wr #(
   );
 
   assign gw_data_ready = take_in && (unwind || gb_in_ready);
+  assign cw_data_ready = take_in && (unwind || cb_in_ready);
 
   anm_fifo #(
       .WIDTH  (`ANM_DATA_W),
@@ -285,16 +363,35 @@ module anm_axi_wr #(
       .count    (gb_count)
   );
 
+  anm_fifo #(
+      .WIDTH  (`ANM_DATA_W),
+      .DEPTH  (BUF_BEATS),
+      .COUNT_W(BUF_COUNT_W)
+  ) u_cmap_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush_data),
+      .in_valid (cw_data_valid && take_in && !unwind),
+      .in_ready (cb_in_ready),
+      .in_data  (cw_data),
+      .out_valid(cb_out_valid),
+      .out_ready(cb_pop),
+      .out_data (cb_head),
+      .count    (cb_count)
+  );
+
   wire mb_push = mp_beat_valid && mp_beat_ready;
   wire gb_push = gw_data_valid && take_in && !unwind && gb_in_ready;
+  wire cb_push = cw_data_valid && take_in && !unwind && cb_in_ready;
 
   // AW arbitration, beats buffered but not yet granted
   reg [AVAIL_W-1:0] map_avail_reg;
   reg [AVAIL_W-1:0] gather_avail_reg;
+  reg [AVAIL_W-1:0] cmap_avail_reg;
   reg awvalid_reg;
   reg [`ANM_ADDR_W-1:0] awaddr_reg;
   reg [`ANM_LEN_W-1:0] awlen_reg;
-  reg prefer_gather_reg;
+  reg [SRC_W-1:0] last_grant_reg;
   reg [`ANM_OUTS_W-1:0] granted_reg;
   reg [`ANM_OUTS_W-1:0] outstanding_reg;
 
@@ -304,40 +401,100 @@ module anm_axi_wr #(
   wire can_issue = aw_free && (granted_reg < OUTS_LIMIT) && !unwind;
   wire [AVAIL_W-1:0] sm_need = {{(AVAIL_W - LEN_W) {1'b0}}, sm_beats};
   wire [AVAIL_W-1:0] sg_need = {{(AVAIL_W - LEN_W) {1'b0}}, sg_beats};
+  wire [AVAIL_W-1:0] sc_need = {{(AVAIL_W - LEN_W) {1'b0}}, sc_beats};
   wire want_map = sm_valid && (map_avail_reg >= sm_need);
   wire want_gather = sg_valid && (gather_avail_reg >= sg_need);
-  wire grant_gather = can_issue && want_gather && (prefer_gather_reg || !want_map);
-  wire grant_map = can_issue && want_map && !grant_gather;
-  wire grant = grant_map || grant_gather;
-  wire [`ANM_ADDR_W-1:0] grant_addr = grant_gather ? sg_addr : sm_addr;
-  wire [LEN_W-1:0] grant_beats = grant_gather ? sg_beats : sm_beats;
-  wire grant_last = grant_gather ? sg_last : sm_last;
+  wire want_cmap = sc_valid && (cmap_avail_reg >= sc_need);
+
+  // Round robin: the source after the last one granted goes first, so a
+  // source with a burst ready waits for at most two grants to the others
+  reg pick_map;
+  reg pick_gather;
+  reg pick_cmap;
+
+  always @(*) begin
+    case (last_grant_reg)
+      SRC_MAP: begin
+        pick_gather = want_gather;
+        pick_cmap   = want_cmap && !want_gather;
+        pick_map    = want_map && !want_gather && !want_cmap;
+      end
+      SRC_GATHER: begin
+        pick_cmap   = want_cmap;
+        pick_map    = want_map && !want_cmap;
+        pick_gather = want_gather && !want_cmap && !want_map;
+      end
+      default: begin
+        pick_map    = want_map;
+        pick_gather = want_gather && !want_map;
+        pick_cmap   = want_cmap && !want_map && !want_gather;
+      end
+    endcase
+  end
+
+  wire grant_map = can_issue && pick_map;
+  wire grant_gather = can_issue && pick_gather;
+  wire grant_cmap = can_issue && pick_cmap;
+  wire grant = grant_map || grant_gather || grant_cmap;
+
+  reg [SRC_W-1:0] grant_src;
+  reg [`ANM_ADDR_W-1:0] grant_addr;
+  reg [LEN_W-1:0] grant_beats;
+  reg grant_last;
+  reg [WORDS_W-1:0] grant_words;
+
+  always @(*) begin
+    grant_words = WORDS_FULL;
+    if (pick_cmap) begin
+      grant_src   = SRC_CMAP;
+      grant_addr  = sc_addr;
+      grant_beats = sc_beats;
+      grant_last  = sc_last;
+      if (sc_last) begin
+        grant_words = cmap_words_reg;
+      end
+    end else if (pick_gather) begin
+      grant_src   = SRC_GATHER;
+      grant_addr  = sg_addr;
+      grant_beats = sg_beats;
+      grant_last  = sg_last;
+    end else begin
+      grant_src   = SRC_MAP;
+      grant_addr  = sm_addr;
+      grant_beats = sm_beats;
+      grant_last  = sm_last;
+    end
+  end
 
   assign sm_take = grant_map;
   assign sg_take = grant_gather;
+  assign sc_take = grant_cmap;
 
   always @(posedge clk) begin
     if (!rst_n || flush_data) begin
       map_avail_reg    <= {AVAIL_W{1'b0}};
       gather_avail_reg <= {AVAIL_W{1'b0}};
+      cmap_avail_reg   <= {AVAIL_W{1'b0}};
     end else begin
       map_avail_reg <= map_avail_reg + {{(AVAIL_W - 1) {1'b0}}, mb_push} -
                        (grant_map ? sm_need : {AVAIL_W{1'b0}});
       gather_avail_reg <= gather_avail_reg + {{(AVAIL_W - 1) {1'b0}}, gb_push} -
                           (grant_gather ? sg_need : {AVAIL_W{1'b0}});
+      cmap_avail_reg <= cmap_avail_reg + {{(AVAIL_W - 1) {1'b0}}, cb_push} -
+                        (grant_cmap ? sc_need : {AVAIL_W{1'b0}});
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      awvalid_reg       <= 1'b0;
-      prefer_gather_reg <= 1'b0;
-      granted_reg       <= {`ANM_OUTS_W{1'b0}};
-      outstanding_reg   <= {`ANM_OUTS_W{1'b0}};
+      awvalid_reg     <= 1'b0;
+      last_grant_reg  <= SRC_CMAP;
+      granted_reg     <= {`ANM_OUTS_W{1'b0}};
+      outstanding_reg <= {`ANM_OUTS_W{1'b0}};
     end else begin
       if (grant) begin
-        awvalid_reg       <= 1'b1;
-        prefer_gather_reg <= grant_map;
+        awvalid_reg    <= 1'b1;
+        last_grant_reg <= grant_src;
       end else if (m_axi_awready) begin
         awvalid_reg <= 1'b0;
       end
@@ -378,7 +535,7 @@ module anm_axi_wr #(
       .clear    (job_clear),
       .in_valid (grant),
       .in_ready (wq_in_ready),
-      .in_data  ({grant_gather, grant_beats}),
+      .in_data  ({grant_src, grant_words, grant_beats}),
       .out_valid(wq_valid),
       .out_ready(wq_pop),
       .out_data (wq_head),
@@ -395,7 +552,7 @@ module anm_axi_wr #(
       .clear    (job_clear),
       .in_valid (grant),
       .in_ready (bq_in_ready),
-      .in_data  ({grant_gather, grant_last, grant_addr}),
+      .in_data  ({grant_src, grant_last, grant_addr}),
       .out_valid(bq_valid),
       .out_ready(b_fire),
       .out_data (bq_head),
@@ -410,9 +567,13 @@ module anm_axi_wr #(
   reg [LEN_W-1:0] wbeat_reg;
   reg [`ANM_OUTS_W-1:0] aw_ahead_reg;
 
-  wire w_gather = wq_head[LEN_W];
+  wire [SRC_W-1:0] w_src = wq_head[(WORDS_W+LEN_W)+:SRC_W];
+  wire [WORDS_W-1:0] w_words = wq_head[LEN_W+:WORDS_W];
   wire [LEN_W-1:0] w_len = wq_head[LEN_W-1:0];
-  wire w_src_valid = w_gather ? gb_out_valid : mb_out_valid;
+  wire w_gather = (w_src == SRC_GATHER);
+  wire w_cmap = (w_src == SRC_CMAP);
+  wire w_map = !w_gather && !w_cmap;
+  wire w_src_valid = w_cmap ? cb_out_valid : (w_gather ? gb_out_valid : mb_out_valid);
   // A burst's first W beat waits for its AW handshake, which some slaves
   // and interconnects need even though AXI allows W first
   wire w_start = (wbeat_reg == {LEN_W{1'b0}});
@@ -430,8 +591,19 @@ module anm_axi_wr #(
     end
   end
 
-  assign mb_pop = w_go && !w_gather;
+  // Strobes of a clutter beat, eight bytes a word. Only the last beat of a
+  // request has fewer than four words, and its burst carries the count.
+  reg [`ANM_STRB_W-1:0] cmap_strb;
+  integer word;
+  always @(*) begin
+    for (word = 0; word < 4; word = word + 1) begin
+      cmap_strb[8*word+:8] = (!w_end || (word < w_words)) ? 8'hFF : 8'h00;
+    end
+  end
+
+  assign mb_pop = w_go && w_map;
   assign gb_pop = w_go && w_gather;
+  assign cb_pop = w_go && w_cmap;
   assign wq_pop = w_go && w_end;
 
   always @(posedge clk) begin
@@ -453,42 +625,58 @@ module anm_axi_wr #(
 
   always @(posedge clk) begin
     if (w_go) begin
-      wdata_reg <= w_gather ? gb_head : mb_head[`ANM_DATA_W-1:0];
-      wstrb_reg <= w_gather ? {`ANM_STRB_W{1'b1}} : map_strb;
+      if (w_cmap) begin
+        wdata_reg <= cb_head;
+        wstrb_reg <= cmap_strb;
+      end else if (w_gather) begin
+        wdata_reg <= gb_head;
+        wstrb_reg <= {`ANM_STRB_W{1'b1}};
+      end else begin
+        wdata_reg <= mb_head[`ANM_DATA_W-1:0];
+        wstrb_reg <= map_strb;
+      end
       wlast_reg <= w_end;
     end
   end
 
   // B responses, acknowledgements and errors
-  reg                    map_ack_reg;
-  reg                    gather_ack_reg;
-  reg                    err_valid_reg;
-  reg  [            1:0] err_resp_reg;
-  reg  [`ANM_ADDR_W-1:0] err_addr_reg;
-  reg                    err_source_reg;
+  reg                       map_ack_reg;
+  reg                       gather_ack_reg;
+  reg                       cmap_ack_reg;
+  reg                       err_valid_reg;
+  reg  [               1:0] err_resp_reg;
+  reg  [   `ANM_ADDR_W-1:0] err_addr_reg;
+  reg  [`ANM_ERR_SRC_W-1:0] err_source_reg;
 
-  wire                   b_gather = bq_head[`ANM_ADDR_W+1];
-  wire                   b_last = bq_head[`ANM_ADDR_W];
+  wire [         SRC_W-1:0] b_src = bq_head[(`ANM_ADDR_W+1)+:SRC_W];
+  wire                      b_last = bq_head[`ANM_ADDR_W];
+  wire                      b_done = b_fire && bq_valid && b_last;
   // EXOKAY counts as an error because we never ask for exclusive access
-  wire                   b_bad = b_fire && bq_valid && (m_axi_bresp != `ANM_RESP_OKAY);
+  wire                      b_bad = b_fire && bq_valid && (m_axi_bresp != `ANM_RESP_OKAY);
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
       map_ack_reg    <= 1'b0;
       gather_ack_reg <= 1'b0;
+      cmap_ack_reg   <= 1'b0;
       err_valid_reg  <= 1'b0;
     end else begin
-      map_ack_reg    <= b_fire && bq_valid && b_last && (b_gather == SRC_MAP);
-      gather_ack_reg <= b_fire && bq_valid && b_last && (b_gather == SRC_GATHER);
+      map_ack_reg    <= b_done && (b_src == SRC_MAP);
+      gather_ack_reg <= b_done && (b_src == SRC_GATHER);
+      cmap_ack_reg   <= b_done && (b_src == SRC_CMAP);
       err_valid_reg  <= b_bad;
     end
   end
 
   always @(posedge clk) begin
     if (b_bad) begin
-      err_resp_reg   <= m_axi_bresp;
-      err_addr_reg   <= bq_head[`ANM_ADDR_W-1:0];
-      err_source_reg <= b_gather;
+      err_resp_reg <= m_axi_bresp;
+      err_addr_reg <= bq_head[`ANM_ADDR_W-1:0];
+      case (b_src)
+        SRC_GATHER: err_source_reg <= `ANM_ERR_SRC_GATHER;
+        SRC_CMAP: err_source_reg <= `ANM_ERR_SRC_CM_WR;
+        default: err_source_reg <= `ANM_ERR_SRC_MAP;
+      endcase
     end
   end
 
@@ -500,6 +688,7 @@ module anm_axi_wr #(
   // Outputs
   assign map_row_ack = map_ack_reg;
   assign gw_ack = gather_ack_reg;
+  assign cw_ack = cmap_ack_reg;
 
   // Gated by the reset itself, so nothing is offered in the first reset cycle
   assign m_axi_awvalid = awvalid_reg && rst_n;
@@ -522,9 +711,10 @@ module anm_axi_wr #(
   assign err_source = err_source_reg;
   assign outstanding = outstanding_reg;
   assign idle = !awvalid_reg && (granted_reg == {`ANM_OUTS_W{1'b0}}) && !wq_valid &&
-                !wvalid_reg && !mq_valid && !gq_valid && !sm_valid && !sg_valid &&
-                (mb_count == {BUF_COUNT_W{1'b0}}) && (gb_count == {BUF_COUNT_W{1'b0}}) &&
-                (map_avail_reg == {AVAIL_W{1'b0}}) &&
-                (gather_avail_reg == {AVAIL_W{1'b0}}) && !mp_busy;
+                !wvalid_reg && !mq_valid && !gq_valid && !cq_valid && !sm_valid && !sg_valid &&
+                !sc_valid && (mb_count == {BUF_COUNT_W{1'b0}}) &&
+                (gb_count == {BUF_COUNT_W{1'b0}}) && (cb_count == {BUF_COUNT_W{1'b0}}) &&
+                (map_avail_reg == {AVAIL_W{1'b0}}) && (gather_avail_reg == {AVAIL_W{1'b0}}) &&
+                (cmap_avail_reg == {AVAIL_W{1'b0}}) && !mp_busy;
 
 endmodule

@@ -47,6 +47,7 @@ module anm_axi_chk (
 
   localparam int IDS = 1 << `ANM_ID_W;
   localparam int MAX_READ_BEATS = 24;
+  localparam int MAX_CMAP_READ_BEATS = 16;
   localparam int MAX_WRITE_BEATS = 16;
   localparam [3:0] CACHE = 4'b0011;
   localparam int QUEUE_DEPTH = 64;
@@ -111,6 +112,8 @@ module anm_axi_chk (
   wire [BEATS_W-1:0] r_len = r_beats_q[m_axi_rid][r_head[m_axi_rid]];
   wire [BEATS_W-1:0] r_beat_now = r_beat[m_axi_rid];
 
+  // Whole words from byte 0 on a burst's last beat: four-byte map words, or
+  // eight-byte clutter words, which the same patterns cover
   function automatic logic strobe_ok(logic [`ANM_STRB_W-1:0] strobe, logic last);
     logic ok = (strobe == {`ANM_STRB_W{1'b1}});
     for (int word = 1; word < 8; word++) begin
@@ -265,7 +268,8 @@ module anm_axi_chk (
       m_axi_arsize == `ANM_AXI_SIZE_32B && m_axi_arburst == `ANM_AXI_BURST_INCR &&
       m_axi_araddr[4:0] == 5'd0 && m_axi_arlen < `ANM_LEN_W'(MAX_READ_BEATS) &&
       m_axi_arcache == CACHE && m_axi_arprot == 3'b000 &&
-      (m_axi_arid == `ANM_ARID_CUBE || m_axi_arid == `ANM_ARID_SNAP))
+      (m_axi_arid == `ANM_ARID_CUBE || m_axi_arid == `ANM_ARID_SNAP ||
+       (m_axi_arid == `ANM_ARID_CMAP && m_axi_arlen < `ANM_LEN_W'(MAX_CMAP_READ_BEATS))))
   else begin
     failures++;
     $error("AR burst form: addr %h len %0d size %0d burst %0d id %0d cache %b prot %b",

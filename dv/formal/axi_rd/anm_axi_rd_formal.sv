@@ -5,7 +5,8 @@
 // at a time. We count what is ahead of the marked beat or run and check that
 // it reaches the client exactly when everything ahead of it has, and that the
 // marked run's bursts cover it without gap or overlap. Since the marks are
-// free, this holds for every beat and every run. The invariants at the end
+// free, this holds for every beat and every run. Client 2 has no pool, so
+// its beats must also leave the cycle after R. The invariants at the end
 // make the properties inductive.
 
 `include "anm_defs.vh"
@@ -29,12 +30,15 @@ module anm_axi_rd_formal #(
     input logic                   any_cmd1,
     input logic [`ANM_ADDR_W-1:0] any_addr1,
     input logic [            2:0] any_beats1,
+    input logic                   any_cmd2,
+    input logic [`ANM_ADDR_W-1:0] any_addr2,
+    input logic [            2:0] any_beats2,
     input logic                   any_cube_ready,
     input logic                   any_mapbk_ready,
     input logic                   any_snap_ready,
     input logic                   any_arready,
     input logic                   any_r_valid,
-    input logic                   any_r_id,
+    input logic [            1:0] any_r_id,
     input logic [            1:0] any_r_resp,
     input logic                   any_mark,
     input logic                   any_run_mark,
@@ -43,6 +47,7 @@ module anm_axi_rd_formal #(
     input logic                   any_clear
 );
 
+  localparam int Clients = 3;
   localparam int DataW = 1;
   localparam int BeatBytes = `ANM_DATA_W / 8;
   localparam int AddrW = 14;
@@ -53,6 +58,9 @@ module anm_axi_rd_formal #(
   localparam int CntW = $clog2(PoolTop + OutDepth + 2 + MAXO * CELL + CELL + RUNMAX);
   localparam logic [CntW-1:0] Store0 = CntW'(POOL0 + OutDepth);
   localparam logic [CntW-1:0] Store1 = CntW'(POOL1 + OutDepth);
+  // Longest burst of each client: pieces of up to CELL beats for the
+  // pooled clients, up to BURST beats for client 2
+  localparam int BurstMax[Clients] = '{CELL, CELL, BURST};
 
   // One reset cycle, then free running
   logic rst_n = 1'b0;
@@ -93,6 +101,10 @@ module anm_axi_rd_formal #(
   logic                    rd1_cmd_ready;
   logic [ `ANM_ADDR_W-1:0] rd1_cmd_addr;
   logic [`ANM_BEATS_W-1:0] rd1_cmd_beats;
+  logic                    rd2_cmd_valid;
+  logic                    rd2_cmd_ready;
+  logic [ `ANM_ADDR_W-1:0] rd2_cmd_addr;
+  logic [`ANM_BEATS_W-1:0] rd2_cmd_beats;
 
   always_comb begin
     assume (!rd0_cmd_valid || (rd0_cmd_beats != '0 && 32'(rd0_cmd_beats) <= RUNMAX &&
@@ -101,12 +113,17 @@ module anm_axi_rd_formal #(
     assume (!rd1_cmd_valid || (rd1_cmd_beats != '0 && 32'(rd1_cmd_beats) <= RUNMAX &&
                                rd1_cmd_addr[`ANM_ADDR_W-1:AddrW-1] == '0 &&
                                rd1_cmd_addr[4:0] == '0));
+    assume (!rd2_cmd_valid || (rd2_cmd_beats != '0 && 32'(rd2_cmd_beats) <= RUNMAX &&
+                               rd2_cmd_addr[`ANM_ADDR_W-1:AddrW-1] == '0 &&
+                               rd2_cmd_addr[4:0] == '0));
+    assume (any_r_id != 2'd3);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd0_cmd_valid <= 1'b0;
       rd1_cmd_valid <= 1'b0;
+      rd2_cmd_valid <= 1'b0;
     end else begin
       if (!rd0_cmd_valid || rd0_cmd_ready || unwind) begin
         rd0_cmd_valid <= any_cmd0;
@@ -119,40 +136,47 @@ module anm_axi_rd_formal #(
         rd1_cmd_addr  <= any_addr1;
         rd1_cmd_beats <= `ANM_BEATS_W'(any_beats1);
       end
+      if (!rd2_cmd_valid || rd2_cmd_ready || unwind) begin
+        rd2_cmd_valid <= any_cmd2;
+        rd2_cmd_addr  <= any_addr2;
+        rd2_cmd_beats <= `ANM_BEATS_W'(any_beats2);
+      end
     end
   end
 
   // DUT
-  logic                   cube_valid;
-  logic [      DataW-1:0] cube_data;
-  logic [`ANM_RTAG_W-1:0] cube_tag;
-  logic                   cube_last;
-  logic                   mapbk_valid;
-  logic [      DataW-1:0] mapbk_data;
-  logic [`ANM_RTAG_W-1:0] mapbk_tag;
-  logic                   mapbk_last;
-  logic                   snap_valid;
-  logic [      DataW-1:0] snap_data;
-  logic                   snap_last;
-  logic                   arvalid;
-  logic [  `ANM_ID_W-1:0] arid;
-  logic [`ANM_ADDR_W-1:0] araddr;
-  logic [ `ANM_LEN_W-1:0] arlen;
-  logic [            2:0] arsize;
-  logic [            1:0] arburst;
-  logic [            3:0] arcache;
-  logic [            2:0] arprot;
-  logic                   rvalid;
-  logic                   rready;
-  logic [  `ANM_ID_W-1:0] rid;
-  logic [      DataW-1:0] rdata;
-  logic [            1:0] rresp;
-  logic                   rlast;
-  logic                   err_valid;
-  logic [            1:0] err_resp;
-  logic [`ANM_ADDR_W-1:0] err_addr;
-  logic                   err_source;
-  logic [`ANM_OUTS_W-1:0] outstanding;
+  logic                      cube_valid;
+  logic [         DataW-1:0] cube_data;
+  logic [   `ANM_RTAG_W-1:0] cube_tag;
+  logic                      cube_last;
+  logic                      mapbk_valid;
+  logic [         DataW-1:0] mapbk_data;
+  logic [   `ANM_RTAG_W-1:0] mapbk_tag;
+  logic                      mapbk_last;
+  logic                      snap_valid;
+  logic [         DataW-1:0] snap_data;
+  logic                      snap_last;
+  logic                      cmrd_valid;
+  logic [         DataW-1:0] cmrd_data;
+  logic                      arvalid;
+  logic [     `ANM_ID_W-1:0] arid;
+  logic [   `ANM_ADDR_W-1:0] araddr;
+  logic [    `ANM_LEN_W-1:0] arlen;
+  logic [               2:0] arsize;
+  logic [               1:0] arburst;
+  logic [               3:0] arcache;
+  logic [               2:0] arprot;
+  logic                      rvalid;
+  logic                      rready;
+  logic [     `ANM_ID_W-1:0] rid;
+  logic [         DataW-1:0] rdata;
+  logic [               1:0] rresp;
+  logic                      rlast;
+  logic                      err_valid;
+  logic [               1:0] err_resp;
+  logic [   `ANM_ADDR_W-1:0] err_addr;
+  logic [`ANM_ERR_SRC_W-1:0] err_source;
+  logic [   `ANM_OUTS_W-1:0] outstanding;
 
   anm_axi_rd #(
       .RD0_POOL_BEATS (POOL0),
@@ -177,6 +201,10 @@ module anm_axi_rd_formal #(
       .rd1_cmd_ready(rd1_cmd_ready),
       .rd1_cmd_addr (rd1_cmd_addr),
       .rd1_cmd_beats(rd1_cmd_beats),
+      .rd2_cmd_valid(rd2_cmd_valid),
+      .rd2_cmd_ready(rd2_cmd_ready),
+      .rd2_cmd_addr (rd2_cmd_addr),
+      .rd2_cmd_beats(rd2_cmd_beats),
       .cube_valid   (cube_valid),
       .cube_ready   (any_cube_ready),
       .cube_data    (cube_data),
@@ -191,6 +219,8 @@ module anm_axi_rd_formal #(
       .snap_ready   (any_snap_ready),
       .snap_data    (snap_data),
       .snap_last    (snap_last),
+      .cmrd_valid   (cmrd_valid),
+      .cmrd_data    (cmrd_data),
       .m_axi_arvalid(arvalid),
       .m_axi_arready(any_arready),
       .m_axi_arid   (arid),
@@ -216,33 +246,52 @@ module anm_axi_rd_formal #(
 
   // Slave: burst lengths and addresses per ID in AR order, IDs interleave
   // freely on R, any response on any beat
-  logic [       2:0]             slave_len                                       [2][MAXO];
-  logic [ AddrW-1:0]             slave_addr                                      [2][MAXO];
-  logic [       1:0][ SlotW-1:0] slave_head;
-  logic [       1:0][ SlotW-1:0] slave_tail;
-  logic [       1:0][BurstW-1:0] slave_count;
-  logic [       1:0][       2:0] slave_beat;
-  logic [       1:0][  CntW-1:0] slave_owed;
-  logic [       1:0]             slave_bad;
+  logic [       2:0]             slave_len    [Clients][MAXO];
+  logic [ AddrW-1:0]             slave_addr   [Clients][MAXO];
+  logic [       2:0][ SlotW-1:0] slave_head;
+  logic [       2:0][ SlotW-1:0] slave_tail;
+  logic [       2:0][BurstW-1:0] slave_count;
+  logic [       2:0][       2:0] slave_beat;
+  logic [       2:0][  CntW-1:0] slave_owed;
+  logic [       2:0]             slave_bad;
   logic [BurstW-1:0]             slave_bursts;
 
-  wire                           ar_fire = arvalid && any_arready;
-  wire                           ar_id = (arid == `ANM_ARID_SNAP);
-  wire  [  CntW-1:0]             ar_beats = CntW'(arlen) + 1'b1;
-  wire                           r_pick = any_r_id;
-  wire                           r_fire = rvalid && rready;
-  wire  [       2:0]             r_len = slave_len[r_pick][slave_head[r_pick]];
-  wire  [ AddrW-1:0]             r_addr = slave_addr[r_pick][slave_head[r_pick]];
-  wire                           r_bad = (rresp != `ANM_RESP_OKAY);
+  // Client of an ARID, and the ARID of a client
+  function automatic logic [1:0] client_of(logic [`ANM_ID_W-1:0] id);
+    if (id == `ANM_ARID_CMAP) return 2'd2;
+    if (id == `ANM_ARID_SNAP) return 2'd1;
+    return 2'd0;
+  endfunction
+
+  function automatic logic [`ANM_ID_W-1:0] id_of(logic [1:0] client);
+    if (client == 2'd2) return `ANM_ARID_CMAP;
+    if (client == 2'd1) return `ANM_ARID_SNAP;
+    return `ANM_ARID_CUBE;
+  endfunction
+
+  function automatic logic [`ANM_ERR_SRC_W-1:0] source_of(logic [1:0] client);
+    if (client == 2'd2) return `ANM_ERR_SRC_CM_RD;
+    if (client == 2'd1) return `ANM_ERR_SRC_SNAP;
+    return `ANM_ERR_SRC_CUBE;
+  endfunction
+
+  wire             ar_fire = arvalid && any_arready;
+  wire [      1:0] ar_id = client_of(arid);
+  wire [ CntW-1:0] ar_beats = CntW'(arlen) + 1'b1;
+  wire [      1:0] r_pick = any_r_id;
+  wire             r_fire = rvalid && rready;
+  wire [      2:0] r_len = slave_len[r_pick][slave_head[r_pick]];
+  wire [AddrW-1:0] r_addr = slave_addr[r_pick][slave_head[r_pick]];
+  wire             r_bad = (rresp != `ANM_RESP_OKAY);
 
   assign rvalid = rst_n && any_r_valid && (slave_count[r_pick] != '0);
-  assign rid    = r_pick ? `ANM_ARID_SNAP : `ANM_ARID_CUBE;
+  assign rid    = id_of(r_pick);
   assign rlast  = (slave_beat[r_pick] == r_len);
   assign rresp  = any_r_resp;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int id = 0; id < 2; id++) begin
+      for (int id = 0; id < Clients; id++) begin
         slave_head[id]  <= '0;
         slave_tail[id]  <= '0;
         slave_count[id] <= '0;
@@ -252,12 +301,12 @@ module anm_axi_rd_formal #(
       end
       slave_bursts <= '0;
     end else begin
-      for (int id = 0; id < 2; id++) begin
+      for (int id = 0; id < Clients; id++) begin
         logic push;
         logic pop;
         logic beat;
-        push = ar_fire && (ar_id == id[0]);
-        beat = r_fire && (r_pick == id[0]);
+        push = ar_fire && (ar_id == id[1:0]);
+        beat = r_fire && (r_pick == id[1:0]);
         pop  = beat && rlast;
         if (push) begin
           slave_len[id][slave_tail[id]] <= arlen[2:0];
@@ -277,46 +326,52 @@ module anm_axi_rd_formal #(
   end
 
   // Client side
-  logic [1:0] out_fire;
-  logic [1:0] out_data;
+  logic [2:0] out_fire;
+  logic [2:0] out_data;
   logic [1:0] out_last;
-  logic [1:0] cmd_fire;
-  logic [1:0][2:0] cmd_beats;
-  logic [1:0][AddrW-1:0] cmd_addr;
-  logic [1:0] ar_take;
-  logic [1:0] r_take;
-  logic [1:0] mark;
+  logic [2:0] cmd_fire;
+  logic [2:0][2:0] cmd_beats;
+  logic [2:0][AddrW-1:0] cmd_addr;
+  logic [2:0] ar_take;
+  logic [2:0] r_take;
+  logic [2:0] mark;
 
   always_comb begin
-    out_fire[0] = (cube_valid && any_cube_ready) || (mapbk_valid && any_mapbk_ready);
-    out_fire[1] = snap_valid && any_snap_ready;
-    out_data[0] = mapbk_valid ? mapbk_data[0] : cube_data[0];
-    out_data[1] = snap_data[0];
-    out_last[0] = mapbk_valid ? mapbk_last : cube_last;
-    out_last[1] = snap_last;
-    cmd_fire[0] = rd0_cmd_valid && rd0_cmd_ready && !unwind;
-    cmd_fire[1] = rd1_cmd_valid && rd1_cmd_ready && !unwind;
+    out_fire[0]  = (cube_valid && any_cube_ready) || (mapbk_valid && any_mapbk_ready);
+    out_fire[1]  = snap_valid && any_snap_ready;
+    out_fire[2]  = cmrd_valid;
+    out_data[0]  = mapbk_valid ? mapbk_data[0] : cube_data[0];
+    out_data[1]  = snap_data[0];
+    out_data[2]  = cmrd_data[0];
+    out_last[0]  = mapbk_valid ? mapbk_last : cube_last;
+    out_last[1]  = snap_last;
+    cmd_fire[0]  = rd0_cmd_valid && rd0_cmd_ready && !unwind;
+    cmd_fire[1]  = rd1_cmd_valid && rd1_cmd_ready && !unwind;
+    cmd_fire[2]  = rd2_cmd_valid && rd2_cmd_ready && !unwind;
     cmd_beats[0] = rd0_cmd_beats[2:0];
     cmd_beats[1] = rd1_cmd_beats[2:0];
-    cmd_addr[0] = rd0_cmd_addr[AddrW-1:0];
-    cmd_addr[1] = rd1_cmd_addr[AddrW-1:0];
-    ar_take[0] = ar_fire && !ar_id && !unwind;
-    ar_take[1] = ar_fire && ar_id && !unwind;
-    r_take[0] = r_fire && !r_pick && !flush;
-    r_take[1] = r_fire && r_pick && !flush;
+    cmd_beats[2] = rd2_cmd_beats[2:0];
+    cmd_addr[0]  = rd0_cmd_addr[AddrW-1:0];
+    cmd_addr[1]  = rd1_cmd_addr[AddrW-1:0];
+    cmd_addr[2]  = rd2_cmd_addr[AddrW-1:0];
+    for (int c = 0; c < Clients; c++) begin
+      ar_take[c] = ar_fire && (ar_id == c[1:0]) && !unwind;
+      r_take[c]  = r_fire && (r_pick == c[1:0]) && !flush;
+    end
   end
 
   // Marked beat per client
-  logic [1:0][CntW-1:0] held;
-  logic [1:0] beat_marked;
-  logic [1:0][CntW-1:0] beat_ahead;
+  logic [2:0][CntW-1:0] held;
+  logic [2:0] beat_marked;
+  logic [2:0][CntW-1:0] beat_ahead;
 
-  assign mark[0] = any_mark && !beat_marked[0] && r_take[0];
-  assign mark[1] = any_mark && !beat_marked[1] && r_take[1];
-  assign rdata   = mark[r_pick];
+  always_comb begin
+    for (int c = 0; c < Clients; c++) mark[c] = any_mark && !beat_marked[c] && r_take[c];
+  end
+  assign rdata = mark[r_pick];
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < Clients; c++) begin
       if (!rst_n || flush) begin
         held[c] <= '0;
         beat_marked[c] <= 1'b0;
@@ -336,28 +391,28 @@ module anm_axi_rd_formal #(
   // Marked run per client, followed to the client and on AR. Positions
   // count beats: run_ahead beats of the client stream lie ahead of the run's
   // first beat, and ar_ahead beats of the AR stream.
-  logic [1:0][CntW-1:0] ar_owed;
-  logic [1:0][CntW-1:0] owed;
-  logic [1:0] run_marked;
-  logic [1:0] run_on_ar;
-  logic [1:0][CntW-1:0] run_ahead;
-  logic [1:0][CntW-1:0] ar_ahead;
-  logic [1:0][2:0] run_beats;
-  logic [1:0][2:0] run_done;
-  logic [1:0][2:0] ar_issued;
-  logic [1:0][AddrW-1:0] run_addr;
+  logic [2:0][CntW-1:0] ar_owed;
+  logic [2:0][CntW-1:0] owed;
+  logic [2:0] run_marked;
+  logic [2:0] run_on_ar;
+  logic [2:0][CntW-1:0] run_ahead;
+  logic [2:0][CntW-1:0] ar_ahead;
+  logic [2:0][2:0] run_beats;
+  logic [2:0][2:0] run_done;
+  logic [2:0][2:0] ar_issued;
+  logic [2:0][AddrW-1:0] run_addr;
   logic [`ANM_RTAG_W-1:0] run_tag;
-  logic [1:0] run_mark;
+  logic [2:0] run_mark;
 
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < Clients; c++) begin
       owed[c] = held[c] + slave_owed[c] + ar_owed[c];
       run_mark[c] = any_run_mark && cmd_fire[c] && !run_marked[c] && !run_on_ar[c];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < Clients; c++) begin
       if (!rst_n || flush) begin
         ar_owed[c] <= '0;
         run_marked[c]    <= 1'b0;
@@ -398,11 +453,29 @@ module anm_axi_rd_formal #(
     end
   end
 
+  // Round robin: grants to the others while a client waits with a burst
+  // ready, at most one to each
+  logic [2:0] want;
+  logic [2:0] grant;
+  logic [2:0][1:0] passed_over;
+
+  always_comb begin
+    want  = {u_dut.want2, u_dut.want1, u_dut.want0};
+    grant = {u_dut.grant2, u_dut.grant1, u_dut.grant0};
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < Clients; c++) begin
+      if (!rst_n || flush || !want[c] || grant[c]) passed_over[c] <= '0;
+      else if (grant != '0) passed_over[c] <= passed_over[c] + 2'd1;
+    end
+  end
+
   // Expected error report: the first bad beat of each burst, one cycle later
-  logic             exp_err;
-  logic [      1:0] exp_resp;
-  logic [AddrW-1:0] exp_addr;
-  logic             exp_source;
+  logic                      exp_err;
+  logic [               1:0] exp_resp;
+  logic [         AddrW-1:0] exp_addr;
+  logic [`ANM_ERR_SRC_W-1:0] exp_source;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_clear) begin
@@ -413,7 +486,7 @@ module anm_axi_rd_formal #(
     if (r_fire) begin
       exp_resp   <= rresp;
       exp_addr   <= r_addr;
-      exp_source <= r_pick;
+      exp_source <= source_of(r_pick);
     end
   end
 
@@ -431,9 +504,11 @@ module anm_axi_rd_formal #(
     ar_prev      <= {arid, araddr, arlen};
   end
 
-  wire [AddrW-1:0] ar_expect0 = run_addr[0] + AddrW'(32'(ar_issued[0]) * BeatBytes);
-  wire [AddrW-1:0] ar_expect1 = run_addr[1] + AddrW'(32'(ar_issued[1]) * BeatBytes);
-  wire [AddrW-1:0] ar_expect = ar_id ? ar_expect1 : ar_expect0;
+  logic [AddrW-1:0] ar_expect;
+
+  always_comb begin
+    ar_expect = run_addr[ar_id] + AddrW'(32'(ar_issued[ar_id]) * BeatBytes);
+  end
 
   // Beats reach each client in R order, none lost, duplicated or invented
   p_beat_order0 :
@@ -443,6 +518,15 @@ module anm_axi_rd_formal #(
   p_beat_order1 :
   assert property (@(posedge clk) !rst_n || !out_fire[1] ||
                    (held[1] != '0 && out_data[1] == (beat_marked[1] && beat_ahead[1] == '0)));
+
+  p_beat_order2 :
+  assert property (@(posedge clk) !rst_n || !out_fire[2] ||
+                   (held[2] != '0 && out_data[2] == (beat_marked[2] && beat_ahead[2] == '0)));
+
+  // Client 2 takes no stall, so a beat taken from R must be offered in the
+  // next cycle unless the job is flushing
+  p_prompt2 :
+  assert property (@(posedge clk) !rst_n || flush || held[2] == '0 || out_fire[2]);
 
   // Run ends and tags follow the commands, client 0 beats go to their sink
   p_run0 :
@@ -467,12 +551,14 @@ module anm_axi_rd_formal #(
                      (araddr[AddrW-1:0] == ar_expect &&
                       CntW'(ar_issued[ar_id]) + ar_beats <= CntW'(run_beats[ar_id]))))));
 
-  // No burst crosses a 4 KB page or is longer than a cell, fixed attributes
+  // No burst crosses a 4 KB page or is longer than its client allows, fixed
+  // attributes
   p_ar_shape :
   assert property (@(posedge clk) !rst_n || !arvalid ||
                    (32'(araddr[11:0]) + (32'(arlen) + 1) * BeatBytes <= `ANM_PAGE_BYTES &&
                     32'(arlen) < CELL && araddr[4:0] == '0 &&
-                    (arid == `ANM_ARID_CUBE || arid == `ANM_ARID_SNAP) &&
+                    (arid == `ANM_ARID_CUBE || arid == `ANM_ARID_SNAP ||
+                     (arid == `ANM_ARID_CMAP && 32'(arlen) < BURST)) &&
                     arsize == `ANM_AXI_SIZE_32B && arburst == `ANM_AXI_BURST_INCR &&
                     arcache == 4'b0011 && arprot == 3'b000));
 
@@ -481,19 +567,25 @@ module anm_axi_rd_formal #(
   assert property (@(posedge clk) !rst_n || !arvalid_prev || arready_prev ||
                    (arvalid && {arid, araddr, arlen} == ar_prev));
 
-  // Burst limit, as counted by the DUT and by the slave
+  // Burst limit over all three IDs, as counted by the DUT and by the slave
   p_outstanding :
   assert property (@(posedge clk) !rst_n ||
                    (32'(outstanding) <= MAXO && outstanding == `ANM_OUTS_W'(slave_bursts)));
 
-  // A burst goes out only with room for all its beats: what a client has
-  // asked for and not yet taken fits its pool and output queue
+  // A burst goes out only with room for all its beats: what a pooled client
+  // has asked for and not yet taken fits its pool and output queue
   p_reserved :
   assert property (@(posedge clk) !rst_n || unwind ||
                    (slave_owed[0] + held[0] <= Store0 && slave_owed[1] + held[1] <= Store1));
 
   p_rready :
   assert property (@(posedge clk) !rst_n || !rst_prev || rready);
+
+  // Round robin: one grant at a time, only to a client that wants, and a
+  // waiting client passed over at most once by each other client
+  p_fair :
+  assert property (@(posedge clk) !rst_n || ((grant & (grant - 3'd1)) == '0 && (grant & ~want) == '0 &&
+                   passed_over[0] <= 2'd2 && passed_over[1] <= 2'd2 && passed_over[2] <= 2'd2));
 
   // The first bad beat of each burst is reported with its burst address
   p_error :
@@ -505,7 +597,7 @@ module anm_axi_rd_formal #(
   // last outstanding beat has been taken
   p_unwind_quiet :
   assert property (@(posedge clk) !rst_n || !unwind ||
-                   (!cube_valid && !mapbk_valid && !snap_valid &&
+                   (!cube_valid && !mapbk_valid && !snap_valid && !cmrd_valid &&
                     (!arvalid || arvalid_prev || !unwind_prev)));
 
   p_unwind_drain :
@@ -515,7 +607,8 @@ module anm_axi_rd_formal #(
   // Idle means every commanded beat was delivered and nothing is outstanding
   p_idle :
   assert property (@(posedge clk) !rst_n || !idle ||
-                   (slave_bursts == '0 && !arvalid && owed[0] == '0 && owed[1] == '0));
+                   (slave_bursts == '0 && !arvalid && owed[0] == '0 && owed[1] == '0 &&
+                    owed[2] == '0));
 
   // Invariants for induction. They tie the DUT's queues, pools and counts
   // to the slave, the marks and the counts of this harness.
@@ -525,7 +618,8 @@ module anm_axi_rd_formal #(
   localparam int AddrEnd = (1 << (AddrW - 1)) + (RUNMAX - 1) * BeatBytes;
   localparam int RunsMax = (RUNS0 > RUNS1) ? RUNS0 : RUNS1;
 
-  // DUT state per client, pulled out by hierarchical name
+  // DUT state, pulled out by hierarchical name: pools of clients 0 and 1,
+  // splitters, address queues and error flags of all three
   logic [1:0][`ANM_OUTS_W-1:0] dut_free;
   logic [1:0][7:0] dut_filled;
   logic [1:0] dut_pend;
@@ -545,16 +639,16 @@ module anm_axi_rd_formal #(
   logic [1:0][7:0] dut_run_rd;
   logic [1:0][7:0] dut_run_wr;
   logic [1:0][RunsMax-1:0][`ANM_RTAG_W+`ANM_BEATS_W-1:0] dut_run_mem;
-  logic [1:0] dut_split_busy;
-  logic [1:0][`ANM_ADDR_W-1:0] dut_split_addr;
-  logic [1:0][`ANM_BEATS_W-1:0] dut_split_left;
-  logic [1:0][4:0] dut_split_len;
-  logic [1:0] dut_split_last;
-  logic [1:0][7:0] dut_addr_count;
-  logic [1:0][7:0] dut_addr_rd;
-  logic [1:0][7:0] dut_addr_wr;
-  logic [1:0][MAXO-1:0][`ANM_ADDR_W-1:0] dut_addr_mem;
-  logic [1:0] dut_err_seen;
+  logic [2:0] dut_split_busy;
+  logic [2:0][`ANM_ADDR_W-1:0] dut_split_addr;
+  logic [2:0][`ANM_BEATS_W-1:0] dut_split_left;
+  logic [2:0][4:0] dut_split_len;
+  logic [2:0] dut_split_last;
+  logic [2:0][7:0] dut_addr_count;
+  logic [2:0][7:0] dut_addr_rd;
+  logic [2:0][7:0] dut_addr_wr;
+  logic [2:0][MAXO-1:0][`ANM_ADDR_W-1:0] dut_addr_mem;
+  logic [2:0] dut_err_seen;
 
   always_comb begin
     dut_free[0] = `ANM_OUTS_W'(u_dut.u_buf0.free_reg);
@@ -614,32 +708,43 @@ module anm_axi_rd_formal #(
     end
     dut_split_busy[0] = u_dut.u_split0.busy_reg;
     dut_split_busy[1] = u_dut.u_split1.busy_reg;
+    dut_split_busy[2] = u_dut.u_split2.busy_reg;
     dut_split_addr[0] = u_dut.u_split0.addr_reg;
     dut_split_addr[1] = u_dut.u_split1.addr_reg;
+    dut_split_addr[2] = u_dut.u_split2.addr_reg;
     dut_split_left[0] = u_dut.u_split0.left_reg;
     dut_split_left[1] = u_dut.u_split1.left_reg;
+    dut_split_left[2] = u_dut.u_split2.left_reg;
     dut_split_len[0]  = u_dut.u_split0.len_reg;
     dut_split_len[1]  = u_dut.u_split1.len_reg;
+    dut_split_len[2]  = u_dut.u_split2.len_reg;
     dut_split_last[0] = u_dut.u_split0.last_reg;
     dut_split_last[1] = u_dut.u_split1.last_reg;
+    dut_split_last[2] = u_dut.u_split2.last_reg;
     dut_addr_count[0] = 8'(u_dut.u_addr0.g_flops.count_reg);
     dut_addr_count[1] = 8'(u_dut.u_addr1.g_flops.count_reg);
+    dut_addr_count[2] = 8'(u_dut.u_addr2.g_flops.count_reg);
     dut_addr_rd[0]    = 8'(u_dut.u_addr0.g_flops.rd_ptr_reg);
     dut_addr_rd[1]    = 8'(u_dut.u_addr1.g_flops.rd_ptr_reg);
+    dut_addr_rd[2]    = 8'(u_dut.u_addr2.g_flops.rd_ptr_reg);
     dut_addr_wr[0]    = 8'(u_dut.u_addr0.g_flops.wr_ptr_reg);
     dut_addr_wr[1]    = 8'(u_dut.u_addr1.g_flops.wr_ptr_reg);
+    dut_addr_wr[2]    = 8'(u_dut.u_addr2.g_flops.wr_ptr_reg);
     for (int j = 0; j < MAXO; j++) begin
       dut_addr_mem[0][j] = u_dut.u_addr0.g_flops.mem[j];
       dut_addr_mem[1][j] = u_dut.u_addr1.g_flops.mem[j];
+      dut_addr_mem[2][j] = u_dut.u_addr2.g_flops.mem[j];
     end
     dut_err_seen[0] = u_dut.err_seen0_reg;
     dut_err_seen[1] = u_dut.err_seen1_reg;
+    dut_err_seen[2] = u_dut.err_seen2_reg;
   end
 
   wire steady = !(unwind && unwind_prev);
   wire av = u_dut.arvalid_reg;
-  wire av_snap = (u_dut.arid_reg == `ANM_ARID_SNAP);
+  wire [1:0] av_client = client_of(u_dut.arid_reg);
   wire [CntW-1:0] av_beats = CntW'(u_dut.arlen_reg) + 1'b1;
+  wire [1:0] last_grant = u_dut.last_grant_reg;
 
   always_comb begin
     if (rst_n) begin
@@ -649,19 +754,31 @@ module anm_axi_rd_formal #(
       assert (u_dut.outstanding_reg == `ANM_OUTS_W'(slave_bursts));
       assert (u_dut.granted_reg == `ANM_OUTS_W'(slave_bursts) + `ANM_OUTS_W'(av));
       assert (32'(u_dut.granted_reg) <= MAXO);
-      assert (32'(slave_bursts) == 32'(slave_count[0]) + 32'(slave_count[1]));
-      assert (!av || (u_dut.arid_reg == `ANM_ARID_CUBE || u_dut.arid_reg == `ANM_ARID_SNAP));
-      assert (!av || (32'(u_dut.arlen_reg) < CELL && u_dut.araddr_reg[4:0] == '0 &&
+      assert (32'(slave_bursts) == 32'(slave_count[0]) + 32'(slave_count[1]) + 32'(slave_count[2]));
+      assert (!av || (u_dut.arid_reg == `ANM_ARID_CUBE || u_dut.arid_reg == `ANM_ARID_SNAP ||
+                      u_dut.arid_reg == `ANM_ARID_CMAP));
+      assert (!av || (32'(u_dut.arlen_reg) < BurstMax[av_client] &&
+                      u_dut.araddr_reg[4:0] == '0 &&
                       u_dut.araddr_reg[`ANM_ADDR_W-1:AddrW] == '0 &&
                       32'(u_dut.araddr_reg[11:5]) + 32'(av_beats) <= 128 &&
                       32'(u_dut.araddr_reg[AddrW-1:0]) + 32'(av_beats) * BeatBytes <= AddrEnd));
+      assert (!u_dut.r_valid_reg || u_dut.r_client_reg != 2'd3);
       assert (!exp_err || exp_resp != `ANM_RESP_OKAY);
       assert (u_dut.err_valid_reg == exp_err);
       assert (!exp_err || (u_dut.err_resp_reg == exp_resp &&
                            u_dut.err_source_reg == exp_source &&
                            u_dut.err_addr_reg == `ANM_ADDR_W'(exp_addr)));
 
-      for (int c = 0; c < 2; c++) begin
+      // Round robin: the last grant is a client, and a client passed over
+      // twice comes first for the next grant
+      assert (last_grant != 2'd3);
+      for (int c = 0; c < Clients; c++) begin
+        assert (passed_over[c] <= 2'd2);
+        assert (passed_over[c] == '0 || (want[c] && last_grant != c[1:0]));
+        assert (passed_over[c] != 2'd2 || last_grant == 2'((c + 2) % 3));
+      end
+
+      for (int c = 0; c < Clients; c++) begin
         logic avc;
         logic rvc;
         int   sum;
@@ -670,8 +787,8 @@ module anm_axi_rd_formal #(
         int   start;
         int   q;
         logic found;
-        avc = av && (av_snap == c[0]);
-        rvc = u_dut.r_valid_reg && (u_dut.r_pool1_reg == c[0]);
+        avc = av && (av_client == c[1:0]);
+        rvc = u_dut.r_valid_reg && (u_dut.r_client_reg == c[1:0]);
 
         // Slave queue and the DUT's address queue
         assert (32'(slave_count[c]) <= MAXO && 32'(slave_head[c]) < MAXO);
@@ -684,7 +801,7 @@ module anm_axi_rd_formal #(
           if (i < 32'(slave_count[c])) begin
             assert (dut_addr_mem[c][(32'(dut_addr_rd[c]) + i) % MAXO] ==
                     `ANM_ADDR_W'(slave_addr[c][(32'(slave_head[c]) + i) % MAXO]));
-            assert (32'(slave_len[c][(32'(slave_head[c])+i)%MAXO]) < CELL);
+            assert (32'(slave_len[c][(32'(slave_head[c])+i)%MAXO]) < BurstMax[c]);
             sum += 32'(slave_len[c][(32'(slave_head[c])+i)%MAXO]) + 1;
           end
         end
@@ -701,12 +818,39 @@ module anm_axi_rd_formal #(
         if (dut_split_busy[c]) begin
           assert (dut_split_len[c] != '0 && 14'(dut_split_len[c]) <= dut_split_left[c]);
           assert (dut_split_last[c] == (dut_split_left[c] == 14'(dut_split_len[c])));
-          assert (32'(dut_split_len[c]) <= CELL && 32'(dut_split_left[c]) <= RUNMAX);
+          assert (32'(dut_split_len[c]) <= BurstMax[c] && 32'(dut_split_left[c]) <= RUNMAX);
           assert (dut_split_addr[c][4:0] == '0 && dut_split_addr[c][`ANM_ADDR_W-1:AddrW] == '0);
           assert (32'(dut_split_addr[c][11:5]) + 32'(dut_split_len[c]) <= 128);
           assert (32'(dut_split_addr[c][AddrW-1:0]) + 32'(dut_split_left[c]) * BeatBytes <= AddrEnd);
-          assert (dut_run_fill[c] != '0);
+          if (c < 2) assert (dut_run_fill[c] != '0);
         end
+
+        if (!steady) begin
+          assert (!rvc && !dut_split_busy[c]);
+        end else begin
+          assert (32'(ar_owed[c]) == (dut_split_busy[c] ? 32'(dut_split_left[c]) : 0) +
+                  (avc ? 32'(av_beats) : 0));
+        end
+
+        // Client 2 holds a beat only in the R stage, marked as it should be
+        if (c == 2) begin
+          assert (32'(held[2]) == 32'(rvc));
+          assert (!beat_marked[2] || beat_ahead[2] < held[2]);
+          if (rvc) assert (u_dut.r_data_reg[0] == (beat_marked[2] && beat_ahead[2] == '0));
+        end
+      end
+
+      for (int c = 0; c < 2; c++) begin
+        logic avc;
+        logic rvc;
+        int   sum;
+        int   ahead;
+        int   pos;
+        int   start;
+        int   q;
+        logic found;
+        avc = av && (av_client == c[1:0]);
+        rvc = u_dut.r_valid_reg && (u_dut.r_client_reg == c[1:0]);
 
         // Queues of the pool
         assert (32'(dut_out_count[c]) + 32'(dut_pend[c]) <= 4);
@@ -720,15 +864,12 @@ module anm_axi_rd_formal #(
                 32'(dut_out_count[c]));
 
         if (!steady) begin
-          assert (32'(dut_free[c]) == Pool[c] && dut_filled[c] == '0 && !rvc && !dut_pend[c] &&
-                  dut_out_count[c] == '0 && dut_run_fill[c] == '0 && !dut_split_busy[c] &&
-                  dut_run_count[c] == '0);
+          assert (32'(dut_free[c]) == Pool[c] && dut_filled[c] == '0 && !dut_pend[c] &&
+                  dut_out_count[c] == '0 && dut_run_fill[c] == '0 && dut_run_count[c] == '0);
         end else begin
           // Claimed space covers every beat asked for and not yet read out
           assert (Pool[c] - 32'(dut_free[c]) == 32'(slave_owed[c]) + (avc ? 32'(av_beats) : 0) +
                   32'(rvc) + 32'(dut_filled[c]));
-          assert (32'(ar_owed[c]) == (dut_split_busy[c] ? 32'(dut_split_left[c]) : 0) +
-                  (avc ? 32'(av_beats) : 0));
         end
 
         // Marked beat: every buffered beat carries 1 exactly at its position
@@ -774,9 +915,6 @@ module anm_axi_rd_formal #(
                   32'(slave_owed[c]) + 32'(ar_owed[c]));
         end
         if (run_marked[c]) begin
-          assert (run_done[c] < run_beats[c] && run_beats[c] != '0 && 32'(run_beats[c]) <= RUNMAX);
-          assert (run_ahead[c] == '0 || run_done[c] == '0);
-          assert (32'(owed[c]) >= 32'(run_ahead[c]) + 32'(run_beats[c]) - 32'(run_done[c]));
           start = 32'(run_ahead[c]) - 32'(run_done[c]);
           for (int j = 0; j < 4; j++) begin
             if (j < 32'(dut_out_count[c]) && j >= start && j < start + 32'(run_beats[c])) begin
@@ -807,6 +945,17 @@ module anm_axi_rd_formal #(
             end
             assert (found);
           end
+        end
+      end
+
+      // Marked runs of every client: their place on AR and on the client side
+      for (int c = 0; c < Clients; c++) begin
+        logic avc;
+        avc = av && (av_client == c[1:0]);
+        if (run_marked[c]) begin
+          assert (run_done[c] < run_beats[c] && run_beats[c] != '0 && 32'(run_beats[c]) <= RUNMAX);
+          assert (run_ahead[c] == '0 || run_done[c] == '0);
+          assert (32'(owed[c]) >= 32'(run_ahead[c]) + 32'(run_beats[c]) - 32'(run_done[c]));
         end
 
         // Marked run on AR: in the pending AR, in the splitter, or done
@@ -852,17 +1001,26 @@ module anm_axi_rd_formal #(
   always_ff @(posedge clk) begin
     if (rst_n) begin
       c_limit_both : cover (32'(outstanding) == MAXO && out_fire[0] && out_fire[1]);
+      c_limit_all :
+      cover (32'(outstanding) == MAXO && slave_count[0] != '0 && slave_count[1] != '0 &&
+                           slave_count[2] != '0 && out_fire[2]);
+      c_passed_twice : cover (passed_over[2] == 2'd2 && grant[2]);
       c_page :
       cover (ar_take[0] && run_on_ar[0] && ar_ahead[0] == '0 && ar_issued[0] != '0 &&
                       araddr[11:0] == 12'h000);
       c_cut :
       cover (ar_take[0] && run_on_ar[0] && ar_ahead[0] == '0 && ar_issued[0] != '0 &&
                      araddr[11:0] != 12'h000);
+      c_page2 :
+      cover (ar_take[2] && run_on_ar[2] && ar_ahead[2] == '0 && ar_issued[2] != '0 &&
+                       araddr[11:0] == 12'h000);
       c_unwind_error : cover (unwind && err_valid && err_resp == `ANM_RESP_EXOKAY);
       c_slverr : cover (err_valid && err_resp == `ANM_RESP_SLVERR);
       c_decerr : cover (err_valid && err_resp == `ANM_RESP_DECERR);
+      c_cmap_error : cover (err_valid && err_source == `ANM_ERR_SRC_CM_RD);
       c_drained : cover (end_clear && dropped);
       c_both_marked : cover (out_fire[0] && out_data[0] && out_fire[1] && out_data[1]);
+      c_cmap_marked : cover (out_fire[2] && out_data[2] && run_marked[2] && run_ahead[2] == '0);
     end
   end
 

@@ -1,5 +1,6 @@
-# Read master proof: beats in order, none lost, burst limit, reserved space,
-# error capture and unwinding, unbounded by k-induction, and its reach run
+# Read master proof: beats of all three clients in order, none lost, burst
+# limit over three IDs, round robin, reserved space, error capture and
+# unwinding, unbounded by k-induction, and its reach run
 
 FORMAL_JOBS += formal-axi_rd
 
@@ -13,7 +14,7 @@ formal-axi_rd:
 	TMPDIR=/tmp sby -f -d $(AXI_RD_FORMAL_DIR)/prove dv/formal/axi_rd/anm_axi_rd.sby prove
 	TMPDIR=/tmp sby -f -d $(AXI_RD_FORMAL_DIR)/reach dv/formal/axi_rd/anm_axi_rd.sby reach
 
-# The same proof at eight outstanding bursts, a few minutes longer, kept out
+# The same proof at eight outstanding bursts, about ten minutes, kept out
 # of the default proof list
 AXI_RD_WIDE_DIR := $(BUILD_DIR)/formal/axi_rd_wide
 

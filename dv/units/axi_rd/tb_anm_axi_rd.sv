@@ -23,52 +23,58 @@ module tb_anm_axi_rd;
   always #1.5625 clk = !clk;
 
   // DUT signals
-  logic                    job_clear = 1'b0;
-  logic                    unwind = 1'b0;
-  logic                    rd0_cmd_valid = 1'b0;
-  logic                    rd0_cmd_ready;
-  logic [ `ANM_ADDR_W-1:0] rd0_cmd_addr = '0;
-  logic [`ANM_BEATS_W-1:0] rd0_cmd_beats = '0;
-  logic [ `ANM_RTAG_W-1:0] rd0_cmd_tag = '0;
-  logic                    rd1_cmd_valid = 1'b0;
-  logic                    rd1_cmd_ready;
-  logic [ `ANM_ADDR_W-1:0] rd1_cmd_addr = '0;
-  logic [`ANM_BEATS_W-1:0] rd1_cmd_beats = '0;
-  logic                    cube_valid;
-  logic                    cube_ready = 1'b0;
-  logic [ `ANM_DATA_W-1:0] cube_data;
-  logic [ `ANM_RTAG_W-1:0] cube_tag;
-  logic                    cube_last;
-  logic                    mapbk_valid;
-  logic                    mapbk_ready = 1'b0;
-  logic [ `ANM_DATA_W-1:0] mapbk_data;
-  logic [ `ANM_RTAG_W-1:0] mapbk_tag;
-  logic                    mapbk_last;
-  logic                    snap_valid;
-  logic                    snap_ready = 1'b0;
-  logic [ `ANM_DATA_W-1:0] snap_data;
-  logic                    snap_last;
-  logic                    arvalid;
-  logic                    arready = 1'b0;
-  logic [   `ANM_ID_W-1:0] arid;
-  logic [ `ANM_ADDR_W-1:0] araddr;
-  logic [  `ANM_LEN_W-1:0] arlen;
-  logic [             2:0] arsize;
-  logic [             1:0] arburst;
-  logic [             3:0] arcache;
-  logic [             2:0] arprot;
-  logic                    rvalid = 1'b0;
-  logic                    rready;
-  logic [   `ANM_ID_W-1:0] rid = '0;
-  logic [ `ANM_DATA_W-1:0] rdata = '0;
-  logic [             1:0] rresp = '0;
-  logic                    rlast = 1'b0;
-  logic                    err_valid;
-  logic [             1:0] err_resp;
-  logic [ `ANM_ADDR_W-1:0] err_addr;
-  logic                    err_source;
-  logic [ `ANM_OUTS_W-1:0] outstanding;
-  logic                    idle;
+  logic                      job_clear = 1'b0;
+  logic                      unwind = 1'b0;
+  logic                      rd0_cmd_valid = 1'b0;
+  logic                      rd0_cmd_ready;
+  logic [   `ANM_ADDR_W-1:0] rd0_cmd_addr = '0;
+  logic [  `ANM_BEATS_W-1:0] rd0_cmd_beats = '0;
+  logic [   `ANM_RTAG_W-1:0] rd0_cmd_tag = '0;
+  logic                      rd1_cmd_valid = 1'b0;
+  logic                      rd1_cmd_ready;
+  logic [   `ANM_ADDR_W-1:0] rd1_cmd_addr = '0;
+  logic [  `ANM_BEATS_W-1:0] rd1_cmd_beats = '0;
+  logic                      rd2_cmd_valid = 1'b0;
+  logic                      rd2_cmd_ready;
+  logic [   `ANM_ADDR_W-1:0] rd2_cmd_addr = '0;
+  logic [  `ANM_BEATS_W-1:0] rd2_cmd_beats = '0;
+  logic                      cube_valid;
+  logic                      cube_ready = 1'b0;
+  logic [   `ANM_DATA_W-1:0] cube_data;
+  logic [   `ANM_RTAG_W-1:0] cube_tag;
+  logic                      cube_last;
+  logic                      mapbk_valid;
+  logic                      mapbk_ready = 1'b0;
+  logic [   `ANM_DATA_W-1:0] mapbk_data;
+  logic [   `ANM_RTAG_W-1:0] mapbk_tag;
+  logic                      mapbk_last;
+  logic                      snap_valid;
+  logic                      snap_ready = 1'b0;
+  logic [   `ANM_DATA_W-1:0] snap_data;
+  logic                      snap_last;
+  logic                      cmrd_valid;
+  logic [   `ANM_DATA_W-1:0] cmrd_data;
+  logic                      arvalid;
+  logic                      arready = 1'b0;
+  logic [     `ANM_ID_W-1:0] arid;
+  logic [   `ANM_ADDR_W-1:0] araddr;
+  logic [    `ANM_LEN_W-1:0] arlen;
+  logic [               2:0] arsize;
+  logic [               1:0] arburst;
+  logic [               3:0] arcache;
+  logic [               2:0] arprot;
+  logic                      rvalid = 1'b0;
+  logic                      rready;
+  logic [     `ANM_ID_W-1:0] rid = '0;
+  logic [   `ANM_DATA_W-1:0] rdata = '0;
+  logic [               1:0] rresp = '0;
+  logic                      rlast = 1'b0;
+  logic                      err_valid;
+  logic [               1:0] err_resp;
+  logic [   `ANM_ADDR_W-1:0] err_addr;
+  logic [`ANM_ERR_SRC_W-1:0] err_source;
+  logic [   `ANM_OUTS_W-1:0] outstanding;
+  logic                      idle;
 
   anm_axi_rd u_dut (
       .clk          (clk),
@@ -84,6 +90,10 @@ module tb_anm_axi_rd;
       .rd1_cmd_ready(rd1_cmd_ready),
       .rd1_cmd_addr (rd1_cmd_addr),
       .rd1_cmd_beats(rd1_cmd_beats),
+      .rd2_cmd_valid(rd2_cmd_valid),
+      .rd2_cmd_ready(rd2_cmd_ready),
+      .rd2_cmd_addr (rd2_cmd_addr),
+      .rd2_cmd_beats(rd2_cmd_beats),
       .cube_valid   (cube_valid),
       .cube_ready   (cube_ready),
       .cube_data    (cube_data),
@@ -98,6 +108,8 @@ module tb_anm_axi_rd;
       .snap_ready   (snap_ready),
       .snap_data    (snap_data),
       .snap_last    (snap_last),
+      .cmrd_valid   (cmrd_valid),
+      .cmrd_data    (cmrd_data),
       .m_axi_arvalid(arvalid),
       .m_axi_arready(arready),
       .m_axi_arid   (arid),
@@ -151,20 +163,21 @@ module tb_anm_axi_rd;
   endfunction
 
   // Reference split of a run into bursts, written from the rule: cut at
-  // every page boundary, send a piece of up to 24 beats whole, cut a longer
-  // piece into 16-beat bursts
+  // every page boundary, send a piece of up to 24 beats (16 for clutter
+  // reads) whole, cut a longer piece into 16-beat bursts
   typedef struct packed {
     logic [39:0] addr;
     int          beats;
   } burst_t;
 
-  function automatic void split_run(logic [39:0] addr, int beats, ref burst_t out[$]);
+  function automatic void split_run(logic [39:0] addr, int beats, int whole_max,
+                                    ref burst_t out[$]);
     logic [39:0] at = addr;
     int left = beats;
     while (left > 0) begin
       int to_page = (PageBytes - int'(at % 40'(PageBytes))) / BeatBytes;
       int piece = (left < to_page) ? left : to_page;
-      if (piece <= `ANM_CELL_BEATS) begin
+      if (piece <= whole_max) begin
         out.push_back('{addr: at, beats: piece});
         at += piece * BeatBytes;
       end else begin
@@ -204,16 +217,18 @@ module tb_anm_axi_rd;
   } beat_t;
 
   typedef struct packed {
-    logic [39:0] addr;
-    logic [1:0]  resp;
-    logic        source;
+    logic [39:0]               addr;
+    logic [1:0]                resp;
+    logic [`ANM_ERR_SRC_W-1:0] source;
   } err_t;
 
   cmd_t cmds0[$];
   cmd_t cmds1[$];
+  cmd_t cmds2[$];
   beat_t expect0[$];
   beat_t expect1[$];
-  burst_t ar_expect[2][$];
+  beat_t expect2[$];
+  burst_t ar_expect[3][$];
   err_t err_expect[$];
   longint cycle = 0;
 
@@ -224,8 +239,8 @@ module tb_anm_axi_rd;
     longint      due;
   } slave_burst_t;
 
-  slave_burst_t slave_q[2][$];
-  int slave_beat[2];
+  slave_burst_t slave_q[3][$];
+  int slave_beat[3];
   int r_cur = -1;
   int ar_count = 0;
   int r_done_count = 0;
@@ -240,6 +255,10 @@ module tb_anm_axi_rd;
   longint r_log[$];
   int errors_seen = 0;
   int exokay_seen = 0;
+  int errors_cmap = 0;
+  int cmrd_beats = 0;
+  int limit_all_seen = 0;
+  int ar_ids[3] = '{0, 0, 0};
   int id_switches = 0;
   int last_pick = 0;
 
@@ -249,7 +268,7 @@ module tb_anm_axi_rd;
       expect0.push_back('{addr: c.addr + 40'(i * BeatBytes), tag: c.tag, last: (i == c.beats - 1)
                         });
     end
-    split_run(c.addr, c.beats, parts);
+    split_run(c.addr, c.beats, `ANM_CELL_BEATS, parts);
     foreach (parts[i]) ar_expect[0].push_back(parts[i]);
   endfunction
 
@@ -259,32 +278,55 @@ module tb_anm_axi_rd;
       expect1.push_back('{addr: c.addr + 40'(i * BeatBytes), tag: 4'h0, last: (i == c.beats - 1)
                         });
     end
-    split_run(c.addr, c.beats, parts);
+    split_run(c.addr, c.beats, `ANM_CELL_BEATS, parts);
     foreach (parts[i]) ar_expect[1].push_back(parts[i]);
+  endfunction
+
+  function automatic void push_expect2(cmd_t c);
+    burst_t parts[$];
+    for (int i = 0; i < c.beats; i++) begin
+      expect2.push_back('{addr: c.addr + 40'(i * BeatBytes), tag: 4'h0, last: (i == c.beats - 1)
+                        });
+    end
+    split_run(c.addr, c.beats, `ANM_BURST_BEATS, parts);
+    foreach (parts[i]) ar_expect[2].push_back(parts[i]);
   endfunction
 
   function automatic void flush_expect();
     expect0.delete();
     expect1.delete();
+    expect2.delete();
     ar_expect[0].delete();
     ar_expect[1].delete();
+    ar_expect[2].delete();
     cmds0.delete();
     cmds1.delete();
+    cmds2.delete();
+  endfunction
+
+  function automatic logic [`ANM_ERR_SRC_W-1:0] source_code(int id);
+    if (id == 2) return `ANM_ERR_SRC_CM_RD;
+    if (id == 1) return `ANM_ERR_SRC_SNAP;
+    return `ANM_ERR_SRC_CUBE;
   endfunction
 
   function automatic bit chance(int percent);
     return ($urandom_range(0, 99) < percent);
   endfunction
 
-  // Commands, both clients
+  // Commands, all three clients
   logic in_reset = 1'b0;
+  int   cmd2_chance = 60;
 
   always @(posedge clk) begin
     in_reset <= !rst_n;
     if (!rst_n) begin
       rd0_cmd_valid <= 1'b0;
       rd1_cmd_valid <= 1'b0;
-      if (in_reset) check(!(rd0_cmd_ready || rd1_cmd_ready), "command ready in reset");
+      rd2_cmd_valid <= 1'b0;
+      if (in_reset) begin
+        check(!(rd0_cmd_ready || rd1_cmd_ready || rd2_cmd_ready), "command ready in reset");
+      end
     end else begin
       if (rd0_cmd_valid && rd0_cmd_ready && cmds0.size() > 0) begin
         if (!unwind) push_expect0(cmds0.pop_front());
@@ -293,6 +335,10 @@ module tb_anm_axi_rd;
       if (rd1_cmd_valid && rd1_cmd_ready && cmds1.size() > 0) begin
         if (!unwind) push_expect1(cmds1.pop_front());
         else void'(cmds1.pop_front());
+      end
+      if (rd2_cmd_valid && rd2_cmd_ready && cmds2.size() > 0) begin
+        if (!unwind) push_expect2(cmds2.pop_front());
+        else void'(cmds2.pop_front());
       end
       // The queue head is the command on offer
       if (!rd0_cmd_valid || rd0_cmd_ready) begin
@@ -314,6 +360,15 @@ module tb_anm_axi_rd;
           rd1_cmd_valid <= 1'b0;
         end
       end
+      if (!rd2_cmd_valid || rd2_cmd_ready) begin
+        if (run_traffic && cmds2.size() > 0 && chance(cmd2_chance)) begin
+          rd2_cmd_valid <= 1'b1;
+          rd2_cmd_addr  <= cmds2[0].addr;
+          rd2_cmd_beats <= `ANM_BEATS_W'(cmds2[0].beats);
+        end else begin
+          rd2_cmd_valid <= 1'b0;
+        end
+      end
     end
   end
 
@@ -324,8 +379,8 @@ module tb_anm_axi_rd;
       mapbk_ready <= 1'b0;
       snap_ready  <= 1'b0;
     end else begin
-      if (unwind) begin
-        check(!(cube_valid || mapbk_valid || snap_valid), "delivery while unwinding");
+      if (unwind || job_clear) begin
+        check(!(cube_valid || mapbk_valid || snap_valid || cmrd_valid), "delivery while unwinding");
       end
       if ((cube_valid && cube_ready) || (mapbk_valid && mapbk_ready)) begin
         beat_t e;
@@ -357,6 +412,17 @@ module tb_anm_axi_rd;
           check(snap_last == e.last, $sformatf("client 1 last at %h", e.addr));
         end
       end
+      // Client 2 has no ready and takes every beat it is offered
+      if (cmrd_valid) begin
+        beat_t e;
+        if (expect2.size() == 0) begin
+          check(0, "client 2 beat with nothing expected");
+        end else begin
+          e = expect2.pop_front();
+          check(cmrd_data == beat_data(e.addr), $sformatf("client 2 data at %h", e.addr));
+          cmrd_beats++;
+        end
+      end
       cube_ready  <= !chance(sink_stall);
       mapbk_ready <= !chance(sink_stall);
       snap_ready  <= !chance(sink_stall);
@@ -369,10 +435,10 @@ module tb_anm_axi_rd;
     if (!rst_n) begin
       arready <= 1'b0;
       rvalid  <= 1'b0;
-      slave_q[0].delete();
-      slave_q[1].delete();
-      slave_beat[0] = 0;
-      slave_beat[1] = 0;
+      for (int id = 0; id < 3; id++) begin
+        slave_q[id].delete();
+        slave_beat[id] = 0;
+      end
       r_cur = -1;
       ar_count <= 0;
       r_done_count <= 0;
@@ -394,7 +460,7 @@ module tb_anm_axi_rd;
         check(araddr[4:0] == 5'd0, "AR alignment");
         check((araddr % 40'(PageBytes)) + 40'(beats * BeatBytes) <= 40'(PageBytes), $sformatf(
               "AR at %h crosses 4 KB", araddr));
-        if (id > 1) begin
+        if (id > 2) begin
           check(0, $sformatf("ARID %0d", id));
         end else begin
           if (ar_expect[id].size() == 0) begin
@@ -414,11 +480,12 @@ module tb_anm_axi_rd;
             resp = beat_resp(araddr + 40'(i * BeatBytes));
             if (resp != `ANM_RESP_OKAY && !first_bad) begin
               first_bad = 1'b1;
-              err_expect.push_back('{addr: araddr, resp: resp, source: id[0]});
+              err_expect.push_back('{addr: araddr, resp: resp, source: source_code(id)});
             end
           end
         end
         ar_count <= ar_count + 1;
+        ar_ids[id]++;
       end
       arready <= !chance(ar_stall);
 
@@ -449,9 +516,9 @@ module tb_anm_axi_rd;
         end else begin
           int first;
           int id;
-          first = $urandom_range(0, 1);
-          for (int k = 0; k < 2; k++) begin
-            id = (first + k) % 2;
+          first = $urandom_range(0, 2);
+          for (int k = 0; k < 3; k++) begin
+            id = (first + k) % 3;
             if (pick < 0 && slave_q[id].size() > 0 && slave_q[id][0].due <= cycle) pick = id;
           end
         end
@@ -478,6 +545,10 @@ module tb_anm_axi_rd;
   // Outstanding count and error reports
   always @(posedge clk) begin
     if (rst_n) begin
+      if (int'(outstanding) == MaxOutstanding && slave_q[0].size() > 0 && slave_q[1].size() > 0 &&
+          slave_q[2].size() > 0) begin
+        limit_all_seen++;
+      end
       check(int'(outstanding) == ar_count - r_done_count, $sformatf(
             "outstanding %0d, slave sees %0d", outstanding, ar_count - r_done_count));
       check(int'(outstanding) <= MaxOutstanding, "outstanding over the limit");
@@ -494,6 +565,7 @@ module tb_anm_axi_rd;
         if (found >= 0) begin
           err_expect.delete(found);
           errors_seen++;
+          if (err_source == `ANM_ERR_SRC_CM_RD) errors_cmap++;
           if (err_resp == `ANM_RESP_EXOKAY) exokay_seen++;
         end
       end
@@ -522,7 +594,23 @@ module tb_anm_axi_rd;
     return $urandom_range(65, 300);
   endfunction
 
-  task automatic make_random(int n0, int n1);
+  // Clutter reads: chunks of a row as the map lays them out, or any run of
+  // up to 16 beats, which may cross 4 KB
+  function automatic logic [39:0] pick_addr2(int beats);
+    logic [39:0] row;
+    int chunk;
+    int offset;
+    if (chance(50)) return pick_addr();
+    row = 40'h00_4000_0000 + 40'($urandom_range(0, 1023)) * 40'h1000;
+    chunk = $urandom_range(0, 7);
+    offset = chunk * 512;
+    // A short chunk may also end where a full one would
+    if (beats < 16 && chance(50)) offset += (16 - beats) * BeatBytes;
+    return row + 40'(offset);
+  endfunction
+
+  task automatic make_random(int n0, int n1, int n2);
+    int beats;
     for (int i = 0; i < n0; i++) begin
       cmds0.push_back('{addr: pick_addr(), beats: pick_beats0(), tag: 4'($urandom_range(0, 15))
                       });
@@ -531,21 +619,25 @@ module tb_anm_axi_rd;
       cmds1.push_back('{addr: pick_addr(), beats: chance(70) ? 24 : $urandom_range(1, 24),
                       tag: 4'h0});
     end
+    for (int i = 0; i < n2; i++) begin
+      beats = chance(60) ? 16 : $urandom_range(1, 16);
+      cmds2.push_back('{addr: pick_addr2(beats), beats: beats, tag: 4'h0});
+    end
   endtask
 
   task automatic wait_drained(string name, int limit);
     int waited = 0;
-    while (!(cmds0.size() == 0 && cmds1.size() == 0 && expect0.size() == 0 &&
-             expect1.size() == 0 && idle && !rd0_cmd_valid && !rd1_cmd_valid) &&
-           waited < limit) begin
+    while (!(cmds0.size() == 0 && cmds1.size() == 0 && cmds2.size() == 0 && expect0.size() == 0 &&
+             expect1.size() == 0 && expect2.size() == 0 && idle && !rd0_cmd_valid &&
+             !rd1_cmd_valid && !rd2_cmd_valid) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
     check(waited < limit, $sformatf("%s drains", name));
     repeat (4) @(posedge clk);
     check(idle && outstanding == 0, $sformatf("%s ends idle", name));
-    check(ar_expect[0].size() == 0 && ar_expect[1].size() == 0, $sformatf(
-          "%s issued every burst", name));
+    check(ar_expect[0].size() == 0 && ar_expect[1].size() == 0 && ar_expect[2].size() == 0,
+          $sformatf("%s issued every burst", name));
     check(err_expect.size() == 0, $sformatf("%s reported every error", name));
     err_expect.delete();
   endtask
@@ -593,15 +685,19 @@ module tb_anm_axi_rd;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Random traffic on both clients, errors, interleaving
+    // Random traffic on all clients, errors, interleaving
     $display("MARK random traffic");
-    make_random(60, 30);
+    make_random(60, 30, 120);
     run_traffic = 1;
     wait_drained("random traffic", 400000);
     check(errors_seen > 0, "random traffic met SLVERR and DECERR windows");
     check(exokay_seen > 0, "random traffic met the EXOKAY window");
-    check(id_switches > 0, "random traffic interleaved the two IDs within a burst");
-    $display("MARK %0d error reports, %0d ID switches within a burst", errors_seen, id_switches);
+    check(errors_cmap > 0, "random traffic met an error on a clutter read");
+    check(id_switches > 0, "random traffic interleaved the IDs within a burst");
+    check(cmrd_beats > 0, "random traffic delivered clutter beats");
+    $display(
+        "MARK %0d error reports (%0d clutter), %0d ID switches within a burst, %0d clutter beats",
+        errors_seen, errors_cmap, id_switches, cmrd_beats);
 
     // Long 16-beat stream at 200 cycles and one stall in ten
     $display("MARK throughput, packed rows");
@@ -631,6 +727,48 @@ module tb_anm_axi_rd;
     end
     measure("crossing cell runs", 0);
 
+    // All three clients at the burst limit. Client 0 has far more work than
+    // client 2, so client 2 must finish first unless the arbiter starves it.
+    $display("MARK three clients at the limit");
+    lat_min = 200;
+    lat_max = 200;
+    ar_stall = 0;
+    r_one_in_ten = 0;
+    r_stall = 0;
+    sink_stall = 0;
+    interleave = 1;
+    cmd2_chance = 100;
+    limit_all_seen = 0;
+    for (int i = 0; i < 4; i++) begin
+      cmds0.push_back('{addr: 40'h00_2800_0000 + 40'(i) * 40'h10_0000, beats: 3072, tag: 4'h0});
+    end
+    for (int i = 0; i < 40; i++) begin
+      cmds1.push_back('{addr: 40'h00_2c00_0000 + 40'(i) * 40'd768, beats: 24, tag: 4'h0});
+    end
+    for (int i = 0; i < 60; i++) begin
+      cmds2.push_back('{addr: 40'h00_4800_0000 + 40'(i / 8) * 40'h1000 + 40'(i % 8) * 40'd512,
+                      beats: 16, tag: 4'h0});
+    end
+    begin
+      int start2;
+      int waited;
+      start2 = ar_ids[2];
+      waited = 0;
+      run_traffic = 1;
+      while (!(cmds2.size() == 0 && expect2.size() == 0 && !rd2_cmd_valid) && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(ar_ids[2] - start2 == 60, "client 2 issued one burst per chunk");
+      check(cmds0.size() > 0 || expect0.size() > 512, $sformatf(
+            "client 2 finished ahead of the long client 0 stream (%0d beats left)", expect0.size()
+            ));
+    end
+    wait_drained("three clients", 400000);
+    check(limit_all_seen > 0, "all three IDs outstanding at the burst limit");
+    $display("MARK %0d cycles at the limit with all three IDs", limit_all_seen);
+    cmd2_chance = 60;
+
     // Unwind in mid-traffic, then clean traffic
     $display("MARK unwind");
     lat_min = 20;
@@ -640,9 +778,20 @@ module tb_anm_axi_rd;
     r_stall = 20;
     sink_stall = 30;
     interleave = 1;
-    make_random(40, 20);
+    make_random(40, 20, 80);
     run_traffic = 1;
     repeat ($urandom_range(300, 900)) @(posedge clk);
+    // Unwind in the cycle after a clutter beat is taken from R, which must
+    // then be dropped rather than offered
+    begin
+      int waited;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!(rvalid && rready && rid == `ANM_ARID_CMAP) && waited < 20000);
+      check(waited < 20000, "clutter beat on R before the unwind");
+    end
     unwind <= 1'b1;
     run_traffic = 0;
     @(posedge clk);
@@ -662,16 +811,16 @@ module tb_anm_axi_rd;
     unwind <= 1'b0;
     check(err_expect.size() == 0, "unwind reported every error");
     err_expect.delete();
-    make_random(20, 10);
+    make_random(20, 10, 40);
     run_traffic = 1;
     wait_drained("after unwind", 200000);
 
     // Reset in mid-traffic, then clean traffic from the first cycle
     $display("MARK reset");
-    make_random(30, 15);
+    make_random(30, 15, 60);
     repeat ($urandom_range(200, 600)) @(posedge clk);
     do_reset(3);
-    make_random(20, 10);
+    make_random(20, 10, 40);
     wait_drained("after reset", 200000);
 
     $display("%0d passed, %0d failed", passed, failed);
