@@ -28,4 +28,9 @@ rtl/anm_snr.v
 rtl/anm_interp.v
 rtl/anm_peak.v
 rtl/anm_gather.v
+rtl/anm_cmap_mulcmp.v
+rtl/anm_cmap_fetch.v
+rtl/anm_cmap_update.v
+rtl/anm_cmap_write.v
+rtl/anm_cmap.v
 rtl/anm_cfar.v

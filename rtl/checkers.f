@@ -14,4 +14,5 @@ rtl/checkers/anm_apb_chk.sv
 rtl/checkers/anm_axi_chk.sv
 rtl/checkers/anm_cfar_chk.sv
 rtl/checkers/anm_ctl_bound_chk.sv
+rtl/checkers/anm_cmap_chk.sv
 rtl/checkers/anm_cover_chk.sv

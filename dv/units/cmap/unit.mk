@@ -1,0 +1,10 @@
+# Clutter map unit test: every mode, in-place maps, stalls, a held write sink
+# and unwinds in mid-frame, in the simulator from reset and under Verilator
+# from a random start state
+
+UNIT_TESTS += test-cmap test-cmap-verilator
+VLT_UNITS += cmap
+
+.PHONY: test-cmap
+test-cmap:
+	$(call sim_run,dv/units/cmap/cmap.f,tb_anm_cmap,1,)
