@@ -36,6 +36,7 @@ module anm_ctl #(
     output wire                     timeout,
     output wire                     ctl_busy,
     output wire                     ctl_unwinding,
+    output wire                     job_run,
 
     // Threshold table copy
     output wire                      table_busy,
@@ -67,7 +68,8 @@ module anm_ctl #(
     input wire wr_idle,
     input wire int_idle,
     input wire rb_idle,
-    input wire gth_idle
+    input wire gth_idle,
+    input wire cm_idle
 );
 
   localparam ADDR_W = `ANM_ADDR_W;
@@ -129,6 +131,11 @@ module anm_ctl #(
   wire [ADDR_W-1:0] job_rec_base = job_cfg[`ANM_JOB_REC_BASE];
   wire [ADDR_W-1:0] job_snap_base = job_cfg[`ANM_JOB_SNAP_BASE];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [`ANM_CM_MODE_W-1:0] job_cm_mode = job_cfg[`ANM_JOB_CM_MODE];
+  wire [`ANM_CM_SHIFT_W-1:0] job_cm_shift = job_cfg[`ANM_JOB_CM_SHIFT];
+  wire cm_reads = (job_cm_mode == `ANM_CM_LEARN) || (job_cm_mode == `ANM_CM_DETECT) ||
+      (job_cm_mode == `ANM_CM_ALONE);
+  wire cm_writes = (job_cm_mode == `ANM_CM_INIT) || cm_reads;
 
   wire [ADDR_W-1:0] cube_base[0:LOOKS-1];
   wire [ADDR_W-1:0] map_base[0:LOOKS-1];
@@ -138,6 +145,7 @@ module anm_ctl #(
   wire [LOOKS-1:0] look_misaligned;
   wire [LOOKS-1:0] look_short_stride;
   wire [LOOKS-1:0] look_packed;
+  wire [LOOKS-1:0] look_cm_misaligned;
 
   genvar l;
   generate
@@ -153,6 +161,14 @@ module anm_ctl #(
                                                       look_rstride[4:0], map_base[l][4:0]});
       assign look_short_stride[l] = look_used[l] && (look_rstride < `ANM_CELL_BYTES);
       assign look_packed[l] = (look_rstride == `ANM_CELL_BYTES);
+
+      // Only the low five bits of the clutter bases are checked
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ADDR_W-1:0] cm_in_base = job_cfg[`ANM_JOB_CM_IN_LSB(l)+:ADDR_W];
+      wire [ADDR_W-1:0] cm_out_base = job_cfg[`ANM_JOB_CM_OUT_LSB(l)+:ADDR_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign look_cm_misaligned[l] = look_used[l] &&
+          ((cm_writes && (|cm_out_base[4:0])) || (cm_reads && (|cm_in_base[4:0])));
     end
   endgenerate
 
@@ -180,6 +196,10 @@ module anm_ctl #(
   assign check[`ANM_CFGERR_ALIGN] = (|look_misaligned) || (|job_rec_base[4:0]) ||
       (|job_snap_base[4:0]);
   assign check[`ANM_CFGERR_STRIDE] = |look_short_stride;
+  assign check[`ANM_CFGERR_CMODE] = (job_cm_mode > `ANM_CM_ALONE);
+  assign check[`ANM_CFGERR_CSHIFT] = cm_reads && ((job_cm_shift == {`ANM_CM_SHIFT_W{1'b0}}) ||
+      (job_cm_shift > `ANM_CM_SHIFT_MAX));
+  assign check[`ANM_CFGERR_CALIGN] = |look_cm_misaligned;
 
   // Frame geometry, registered at load
   wire [4:0] window_sum = {1'b0, job_td} + {3'd0, job_gd};
@@ -435,6 +455,7 @@ module anm_ctl #(
   reg [1:0] gen_look_reg;
   reg [RANGE_W-1:0] gen_cell_reg;
   reg [ROW_W-1:0] gen_row_reg;
+  reg gen_row_last_reg;
   reg [FILL_W-1:0] gen_fill_reg;
   reg [ADDR_W-1:0] cell_addr_reg;
   reg [ADDR_W-1:0] look_rstride_reg;
@@ -452,7 +473,7 @@ module anm_ctl #(
   wire look_packed_now = packed_reg[gen_look_reg];
   wire last_cell = (gen_cell_reg == last_cell_reg);
   wire last_look = (gen_look_reg == last_look_reg);
-  wire last_row = (gen_row_reg == last_row_reg);
+  wire last_row = gen_row_last_reg;
   wire cube_fill_last = (gen_fill_reg == {1'b0, last_row_reg});
   wire readback_fill_last = (gen_fill_reg == {4'd0, readback_last_reg});
   wire look_row_done = gen_mapbk || look_packed_now || last_cell;
@@ -505,12 +526,17 @@ module anm_ctl #(
     end
   end
 
-  // After D rows the Doppler row has come round to D-W again, where the read-back starts
+  // After D rows the Doppler row has come round to D-W again, where the read-back starts.
+  // The last-row flag is registered with the row, because it selects the
+  // base of all four 40-bit row adders.
   always @(posedge clk) begin
     if (state_reg == S_CHECK) begin
       gen_row_reg <= start_row_reg;
+      gen_row_last_reg <= (start_row_reg == last_row_reg);
     end else if (row_advance) begin
       gen_row_reg <= last_row ? {ROW_W{1'b0}} : gen_row_reg + 1'b1;
+      gen_row_last_reg <= last_row ? (last_row_reg == {ROW_W{1'b0}}) :
+          (gen_row_reg + 1'b1 == last_row_reg);
     end
     if (gen_fire) begin
       cell_addr_reg <= cube_addr + look_rstride_reg;
@@ -601,7 +627,7 @@ module anm_ctl #(
   end
 
   // Sequencer
-  wire units_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle;
+  wire units_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle && cm_idle;
   wire frame_complete = (gen_phase_reg == P_DONE) && !cmd_valid_reg && scan_done && frame_done &&
       units_idle;
   wire copy_complete = !table_busy_reg && !kp_active_reg && !kp_wr_en_reg && init_done;
@@ -681,6 +707,7 @@ module anm_ctl #(
   assign timeout = timeout_reg;
   assign ctl_busy = (state_reg != S_IDLE);
   assign ctl_unwinding = unwind;
+  assign job_run = (state_reg == S_RUN);
 
   assign table_busy = table_busy_reg;
   assign tbl_rd_en = copy_issue_reg;

@@ -2,9 +2,11 @@
 //
 // Each look turns its window sums into a noise estimate and runs the
 // division-free test CUT*m*2^16 >= T[n]*Z against its own copy of the job's
-// threshold row. The looks are then fused by k-of-L, or pooled into one test
-// against the pooled threshold region, and the SNR inputs of the looks that
-// took part are summed. Everything runs at a fixed latency, one cell a cycle.
+// threshold row. In the Detect and Alone clutter map modes the clutter tests
+// from cmap are then ANDed with, or put in place of, the per-look and pooled
+// decisions. The looks are fused by k-of-L, or pooled into one test against
+// the pooled threshold region, and the SNR inputs of the looks that took
+// part are summed. Everything runs at a fixed latency, one cell a cycle.
 
 `include "anm_defs.vh"
 
@@ -31,6 +33,8 @@ module anm_decide (
     input  wire [                 `ANM_FUSED_W-1:0] ws_fp_next,
     input  wire                                     ws_fp_valid,
     input  wire [`ANM_MAX_LOOKS*`ANM_OS_LOOK_W-1:0] os_look,
+    input  wire [               `ANM_MAX_LOOKS-1:0] cm_look_pass,
+    input  wire                                     cm_pool_pass,
     output reg                                      dc_valid,
     output reg  [               `ANM_DOPPLER_W-1:0] dc_row,
     output reg  [                 `ANM_RANGE_W-1:0] dc_col,
@@ -63,13 +67,17 @@ module anm_decide (
 
   // Stage plan (cycles after ws_valid): estimates in 6, per-look tests in
   // 7..12, pooled sums in 7..9, pooled table read in 9, pooled test in
-  // 10..15, fusion and the SNR pair sums in 16, and the outputs in 17.
+  // 10..15, clutter tests in at 12 and registered in 13, clutter gating of
+  // the per-look decisions in 14, fusion and the SNR pair sums in 16, and
+  // the outputs in 17.
   localparam EST_STAGE = 6;
   localparam POOL_SUM_STAGE = EST_STAGE + 2;
   localparam POOL_TEST_STAGE = EST_STAGE + 4;
   localparam MULCMP_LATENCY = 5;
   localparam LOOK_DECIDE_STAGE = EST_STAGE + 1 + MULCMP_LATENCY;
   localparam POOL_DECIDE_STAGE = POOL_TEST_STAGE + MULCMP_LATENCY;
+  localparam CM_IN_STAGE = `ANM_CM_PASS_LATENCY + 1;
+  localparam CM_GATE_STAGE = CM_IN_STAGE + 1;
   localparam LATENCY = 17;
   localparam SIDE_W = 1 + 1 + `ANM_DOPPLER_W + `ANM_RANGE_W + 3 * `ANM_FUSED_W + 1;
   localparam LOOK_SIDE_W = WORD_W + CA_W + IDX_W;
@@ -87,19 +95,23 @@ module anm_decide (
   reg     [       LOOKS-1:0] look_en_reg;
   reg     [             2:0] fuse_k_reg;
   reg                        pooled_reg;
+  reg                        cm_detect_reg;
+  reg                        cm_alone_reg;
 
   wire    [`ANM_NLOOK_W-1:0] job_looks = job_cfg[`ANM_JOB_LOOKS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      est_reg      <= `ANM_EST_CA;
-      tr_reg       <= 6'd0;
-      td_reg       <= 4'd0;
-      weight_a_reg <= 16'd0;
-      weight_b_reg <= 16'd0;
-      look_en_reg  <= {LOOKS{1'b0}};
-      fuse_k_reg   <= 3'd0;
-      pooled_reg   <= 1'b0;
+      est_reg       <= `ANM_EST_CA;
+      tr_reg        <= 6'd0;
+      td_reg        <= 4'd0;
+      weight_a_reg  <= 16'd0;
+      weight_b_reg  <= 16'd0;
+      look_en_reg   <= {LOOKS{1'b0}};
+      fuse_k_reg    <= 3'd0;
+      pooled_reg    <= 1'b0;
+      cm_detect_reg <= 1'b0;
+      cm_alone_reg  <= 1'b0;
     end else if (job_clear) begin
       est_reg      <= job_cfg[`ANM_JOB_EST];
       tr_reg       <= job_cfg[`ANM_JOB_TR];
@@ -111,6 +123,8 @@ module anm_decide (
       end
       fuse_k_reg <= job_cfg[`ANM_JOB_FUSE_K];
       pooled_reg <= job_cfg[`ANM_JOB_POOLED];
+      cm_detect_reg <= (job_cfg[`ANM_JOB_CM_MODE] == `ANM_CM_DETECT);
+      cm_alone_reg <= (job_cfg[`ANM_JOB_CM_MODE] == `ANM_CM_ALONE);
     end
   end
 
@@ -315,15 +329,37 @@ module anm_decide (
       .declare_reg(pool_declare)
   );
 
-  // Per-look decisions wait for the pooled test
+  // Clutter tests are registered as they arrive from cmap, and the pooled
+  // one waits for the pooled spatial test
+  reg [LOOKS-1:0] cm_look_pass_reg;
+  reg cm_pool_wait_reg[CM_IN_STAGE:POOL_DECIDE_STAGE];
+
+  always @(posedge clk) begin
+    cm_look_pass_reg <= cm_look_pass;
+    cm_pool_wait_reg[CM_IN_STAGE] <= cm_pool_pass;
+    for (stage = CM_IN_STAGE + 1; stage <= POOL_DECIDE_STAGE; stage = stage + 1) begin
+      cm_pool_wait_reg[stage] <= cm_pool_wait_reg[stage-1];
+    end
+  end
+
+  // Per-look decisions take their clutter gating and then wait for the
+  // pooled test. A look at or above L never declares.
   reg [LOOKS-1:0] mask_wait_reg[LOOK_DECIDE_STAGE+1:POOL_DECIDE_STAGE];
+  wire [LOOKS-1:0] spatial_mask = mask_wait_reg[CM_GATE_STAGE-1];
+  wire [LOOKS-1:0] gated_mask = cm_alone_reg ? (cm_look_pass_reg & look_en_reg) :
+      cm_detect_reg ? (spatial_mask & cm_look_pass_reg) : spatial_mask;
 
   always @(posedge clk) begin
     mask_wait_reg[LOOK_DECIDE_STAGE+1] <= look_declare;
-    for (stage = LOOK_DECIDE_STAGE + 2; stage <= POOL_DECIDE_STAGE; stage = stage + 1) begin
+    mask_wait_reg[CM_GATE_STAGE] <= gated_mask;
+    for (stage = CM_GATE_STAGE + 1; stage <= POOL_DECIDE_STAGE; stage = stage + 1) begin
       mask_wait_reg[stage] <= mask_wait_reg[stage-1];
     end
   end
+
+  wire pool_clutter = cm_pool_wait_reg[POOL_DECIDE_STAGE];
+  wire pool_fused = cm_alone_reg ? pool_clutter : cm_detect_reg ? (pool_declare && pool_clutter) :
+      pool_declare;
 
   // Cell position and fused powers pass through
   reg [SIDE_W-1:0] side_reg[1:LATENCY-1];
@@ -363,7 +399,7 @@ module anm_decide (
 
   always @(posedge clk) begin
     mask_reg  <= mask_wait_reg[POOL_DECIDE_STAGE];
-    fused_reg <= pooled_reg ? pool_declare : (declare_count >= fuse_k_reg);
+    fused_reg <= pooled_reg ? pool_fused : (declare_count >= fuse_k_reg);
   end
 
   // SNR sums over the looks that took part, in pairs ahead of the outputs.

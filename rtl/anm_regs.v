@@ -52,16 +52,16 @@ module anm_regs (
     input wire [`ANM_SATCNT_W-1:0] sat_count,
 
     // AXI status
-    input wire                   rd_err_valid,
-    input wire [            1:0] rd_err_resp,
-    input wire [`ANM_ADDR_W-1:0] rd_err_addr,
-    input wire                   rd_err_source,
-    input wire                   wr_err_valid,
-    input wire [            1:0] wr_err_resp,
-    input wire [`ANM_ADDR_W-1:0] wr_err_addr,
-    input wire                   wr_err_source,
-    input wire [`ANM_OUTS_W-1:0] rd_outstanding,
-    input wire [`ANM_OUTS_W-1:0] wr_outstanding
+    input wire                      rd_err_valid,
+    input wire [               1:0] rd_err_resp,
+    input wire [   `ANM_ADDR_W-1:0] rd_err_addr,
+    input wire [`ANM_ERR_SRC_W-1:0] rd_err_source,
+    input wire                      wr_err_valid,
+    input wire [               1:0] wr_err_resp,
+    input wire [   `ANM_ADDR_W-1:0] wr_err_addr,
+    input wire [`ANM_ERR_SRC_W-1:0] wr_err_source,
+    input wire [   `ANM_OUTS_W-1:0] rd_outstanding,
+    input wire [   `ANM_OUTS_W-1:0] wr_outstanding
 );
 
   localparam DATA_W = `ANM_APB_DATA_W;
@@ -73,6 +73,10 @@ module anm_regs (
   localparam [QCOUNT_W-1:0] QUEUE_EMPTY = 0;
   localparam CHMASK_W = `ANM_CHANNELS;
   localparam CHMASK_PAD_W = 256;
+
+  // The clutter map fields close the job word
+  localparam CM_FIELDS_LSB = `ANM_JOB_LOOK_LSB + `ANM_MAX_LOOKS * `ANM_JOB_LOOK_STRIDE;
+  localparam CM_FIELDS_W = `ANM_JOB_W - CM_FIELDS_LSB;
 
   // Result entry fields
   localparam TAG_W = 16;
@@ -100,11 +104,27 @@ module anm_regs (
   localparam [15:0] CHMASK_ADDR = `ANM_REG_CHMASK0;
   localparam [15:0] LOOK_ADDR = `ANM_REG_LOOK0;
 
+  // Register offsets inside a clutter map block
+  localparam [15:0] CMAP_IN_LO_OFFSET = `ANM_REG_CMAP_IN_LO;
+  localparam [15:0] CMAP_IN_HI_OFFSET = `ANM_REG_CMAP_IN_HI;
+  localparam [15:0] CMAP_OUT_LO_OFFSET = `ANM_REG_CMAP_OUT_LO;
+  localparam [15:0] CMAP_OUT_HI_OFFSET = `ANM_REG_CMAP_OUT_HI;
+  localparam [1:0] CMAP_IN_LO = CMAP_IN_LO_OFFSET[3:2];
+  localparam [1:0] CMAP_IN_HI = CMAP_IN_HI_OFFSET[3:2];
+  localparam [1:0] CMAP_OUT_LO = CMAP_OUT_LO_OFFSET[3:2];
+  localparam [1:0] CMAP_OUT_HI = CMAP_OUT_HI_OFFSET[3:2];
+  localparam [15:0] CMAP_ADDR = `ANM_REG_CMAP0;
+
   // Registers
   reg [`ANM_JOB_W-1:0] staging_reg;
   reg [`ANM_JOB_W-1:0] staging_next;
   reg [`ANM_JOB_W-1:0] job_cfg_reg;
-  reg [`ANM_JOB_W-1:0] jobq_mem[0:QUEUE_DEPTH-1];
+  // The queue keeps the clutter map fields in an array of their own. Each
+  // array then stays within the 4,096 bits that the RAM wrappers keep in
+  // flops, where one array of four job words would take 22 register file
+  // macros for 5,428 bits.
+  reg [CM_FIELDS_LSB-1:0] jobq_mem[0:QUEUE_DEPTH-1];
+  reg [CM_FIELDS_W-1:0] jobq_cm_mem[0:QUEUE_DEPTH-1];
   reg [QPTR_W-1:0] jobq_wr_ptr_reg;
   reg [QPTR_W-1:0] jobq_rd_ptr_reg;
   reg [QCOUNT_W-1:0] jobq_count_reg;
@@ -121,7 +141,7 @@ module anm_regs (
   reg err_valid_reg;
   reg [1:0] err_resp_reg;
   reg [`ANM_ADDR_W-1:0] err_addr_reg;
-  reg [1:0] err_source_reg;
+  reg [`ANM_ERR_SRC_W-1:0] err_source_reg;
   reg [`ANM_CFGERR_W-1:0] cfg_err_reg;
   reg [`ANM_TADDR_W-1:0] table_addr_reg;
   reg table_rd_pending_reg;
@@ -160,10 +180,15 @@ module anm_regs (
   wire sel_rec_base_hi = (addr == `ANM_REG_REC_BASE_HI);
   wire sel_snap_base_lo = (addr == `ANM_REG_SNAP_BASE_LO);
   wire sel_snap_base_hi = (addr == `ANM_REG_SNAP_BASE_HI);
+  wire sel_job_cmap = (addr == `ANM_REG_JOB_CMAP);
+  wire sel_job_cmap_tc = (addr == `ANM_REG_JOB_CMAP_TC);
   wire [2:0] block_word = addr[4:2];
   wire sel_chmask = (addr[15:5] == CHMASK_ADDR[15:5]) && (block_word < BLOCK_WORDS) && word_aligned;
   wire sel_look = (addr[15:7] == LOOK_ADDR[15:7]) && (block_word < BLOCK_WORDS) && word_aligned;
   wire [`ANM_LOOK_W-1:0] look_index = addr[6:5];
+  wire sel_cmap = (addr[15:6] == CMAP_ADDR[15:6]) && word_aligned;
+  wire [1:0] cmap_word = addr[3:2];
+  wire [`ANM_LOOK_W-1:0] cmap_look = addr[5:4];
 
   wire sel_read_only = sel_id || sel_status || sel_err_info || sel_err_addr_lo ||
       sel_err_addr_hi || sel_outstanding || sel_result_tag || sel_result_status ||
@@ -171,7 +196,7 @@ module anm_regs (
   wire sel_staging = sel_job_ctrl || sel_job_size || sel_job_window || sel_job_integ ||
       sel_job_censor || sel_job_osrank || sel_job_weights || sel_job_cap || sel_job_trows ||
       sel_job_tag || sel_rec_base_lo || sel_rec_base_hi || sel_snap_base_lo ||
-      sel_snap_base_hi || sel_chmask || sel_look;
+      sel_snap_base_hi || sel_job_cmap || sel_job_cmap_tc || sel_chmask || sel_look || sel_cmap;
   wire sel_writable = sel_ctrl || sel_irq_en || sel_irq_status || sel_watchdog ||
       sel_table_addr || sel_table_data || sel_staging;
   wire mapped = sel_read_only || sel_writable;
@@ -259,12 +284,16 @@ module anm_regs (
   reg [`ANM_ADDR_W-1:0] look_map;
   reg [`ANM_STRIDE_W-1:0] look_dstride;
   reg [`ANM_STRIDE_W-1:0] look_rstride;
+  reg [`ANM_ADDR_W-1:0] cmap_in;
+  reg [`ANM_ADDR_W-1:0] cmap_out;
 
   always @(*) begin
     look_cube = staging_reg[`ANM_JOB_CUBE_BASE_LSB(look_index)+:`ANM_ADDR_W];
     look_dstride = staging_reg[`ANM_JOB_DSTRIDE_LSB(look_index)+:`ANM_STRIDE_W];
     look_rstride = staging_reg[`ANM_JOB_RSTRIDE_LSB(look_index)+:`ANM_STRIDE_W];
     look_map = staging_reg[`ANM_JOB_MAP_BASE_LSB(look_index)+:`ANM_ADDR_W];
+    cmap_in = staging_reg[`ANM_JOB_CM_IN_LSB(cmap_look)+:`ANM_ADDR_W];
+    cmap_out = staging_reg[`ANM_JOB_CM_OUT_LSB(cmap_look)+:`ANM_ADDR_W];
   end
 
   always @(*) begin
@@ -327,6 +356,13 @@ module anm_regs (
       if (sel_snap_base_hi) begin
         staging_next[`ANM_JOB_SNAP_BASE] = {s_apb_pwdata[ADDR_HI_W-1:0], snap_base[31:0]};
       end
+      if (sel_job_cmap) begin
+        staging_next[`ANM_JOB_CM_MODE]  = s_apb_pwdata[`ANM_JCM_MODE];
+        staging_next[`ANM_JOB_CM_SHIFT] = s_apb_pwdata[`ANM_JCM_SHIFT];
+      end
+      if (sel_job_cmap_tc) begin
+        staging_next[`ANM_JOB_CM_TC] = s_apb_pwdata[`ANM_JTC_TC];
+      end
       if (sel_chmask) begin
         staging_next[`ANM_JOB_CHMASK] = chmask_next[CHMASK_W-1:0];
       end
@@ -349,6 +385,16 @@ module anm_regs (
           default: ;
         endcase
       end
+      if (sel_cmap) begin
+        case (cmap_word)
+          CMAP_IN_LO: staging_next[`ANM_JOB_CM_IN_LSB(cmap_look)+:32] = s_apb_pwdata;
+          CMAP_IN_HI:
+          staging_next[`ANM_JOB_CM_IN_LSB(cmap_look)+32+:ADDR_HI_W] = s_apb_pwdata[ADDR_HI_W-1:0];
+          CMAP_OUT_LO: staging_next[`ANM_JOB_CM_OUT_LSB(cmap_look)+:32] = s_apb_pwdata;
+          CMAP_OUT_HI:
+          staging_next[`ANM_JOB_CM_OUT_LSB(cmap_look)+32+:ADDR_HI_W] = s_apb_pwdata[ADDR_HI_W-1:0];
+        endcase
+      end
     end
   end
 
@@ -363,7 +409,8 @@ module anm_regs (
   // Job queue and active shadow
   always @(posedge clk) begin
     if (do_push) begin
-      jobq_mem[jobq_wr_ptr_reg] <= staging_reg;
+      jobq_mem[jobq_wr_ptr_reg] <= staging_reg[CM_FIELDS_LSB-1:0];
+      jobq_cm_mem[jobq_wr_ptr_reg] <= staging_reg[`ANM_JOB_W-1:CM_FIELDS_LSB];
     end
   end
 
@@ -375,7 +422,7 @@ module anm_regs (
       job_cfg_reg <= {`ANM_JOB_W{1'b0}};
     end else begin
       if (job_taken) begin
-        job_cfg_reg <= jobq_mem[jobq_rd_ptr_reg];
+        job_cfg_reg <= {jobq_cm_mem[jobq_rd_ptr_reg], jobq_mem[jobq_rd_ptr_reg]};
       end
       if (do_push) begin
         jobq_wr_ptr_reg <= jobq_wr_ptr_reg + 1'b1;
@@ -476,24 +523,24 @@ module anm_regs (
       err_valid_reg <= 1'b0;
       err_resp_reg <= 2'b00;
       err_addr_reg <= {`ANM_ADDR_W{1'b0}};
-      err_source_reg <= 2'b00;
+      err_source_reg <= {`ANM_ERR_SRC_W{1'b0}};
       cfg_err_reg <= {`ANM_CFGERR_W{1'b0}};
     end else begin
       if (job_start) begin
         err_valid_reg  <= 1'b0;
         err_resp_reg   <= 2'b00;
         err_addr_reg   <= {`ANM_ADDR_W{1'b0}};
-        err_source_reg <= 2'b00;
+        err_source_reg <= {`ANM_ERR_SRC_W{1'b0}};
       end else if (!err_valid_reg && rd_err_valid) begin
         err_valid_reg  <= 1'b1;
         err_resp_reg   <= rd_err_resp;
         err_addr_reg   <= rd_err_addr;
-        err_source_reg <= {1'b0, rd_err_source};
+        err_source_reg <= rd_err_source;
       end else if (!err_valid_reg && wr_err_valid) begin
         err_valid_reg  <= 1'b1;
         err_resp_reg   <= wr_err_resp;
         err_addr_reg   <= wr_err_addr;
-        err_source_reg <= {1'b1, wr_err_source};
+        err_source_reg <= wr_err_source;
       end
 
       if (job_start) begin
@@ -616,6 +663,13 @@ module anm_regs (
     if (sel_snap_base_hi) begin
       read_word[ADDR_HI_W-1:0] = snap_base[`ANM_ADDR_W-1:32];
     end
+    if (sel_job_cmap) begin
+      read_word[`ANM_JCM_MODE]  = staging_reg[`ANM_JOB_CM_MODE];
+      read_word[`ANM_JCM_SHIFT] = staging_reg[`ANM_JOB_CM_SHIFT];
+    end
+    if (sel_job_cmap_tc) begin
+      read_word[`ANM_JTC_TC] = staging_reg[`ANM_JOB_CM_TC];
+    end
     if (sel_chmask) begin
       read_word = chmask_padded[32*block_word+:32];
     end
@@ -628,6 +682,14 @@ module anm_regs (
         LOOK_MAP_LO: read_word = look_map[31:0];
         LOOK_MAP_HI: read_word[ADDR_HI_W-1:0] = look_map[`ANM_ADDR_W-1:32];
         default: ;
+      endcase
+    end
+    if (sel_cmap) begin
+      case (cmap_word)
+        CMAP_IN_LO:  read_word = cmap_in[31:0];
+        CMAP_IN_HI:  read_word[ADDR_HI_W-1:0] = cmap_in[`ANM_ADDR_W-1:32];
+        CMAP_OUT_LO: read_word = cmap_out[31:0];
+        CMAP_OUT_HI: read_word[ADDR_HI_W-1:0] = cmap_out[`ANM_ADDR_W-1:32];
       endcase
     end
   end

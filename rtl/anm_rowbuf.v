@@ -6,7 +6,8 @@
 // that, always by read-modify-write. Once fill index c+2W is complete the
 // scan of CUT row c steps its lead column once a cycle while det_room is
 // high, reading the CUT slot at the lead column and the other window slots
-// one column behind the range window.
+// one column behind the range window. A step whose CUT lies in the map also
+// waits for cm_room, because it takes one clutter word per look.
 
 `include "anm_defs.vh"
 
@@ -39,6 +40,8 @@ module anm_rowbuf #(
     input  wire                             mapbk_last,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                             det_room,
+    input  wire                             cm_room,
+    output wire                             cm_step,
     output wire                             sc_valid,
     output wire                             sc_first,
     output wire                             sc_last,
@@ -284,7 +287,12 @@ module anm_rowbuf #(
   reg [SLOTS-1:0] next_rot_reg;
 
   wire window_ready = (fill_index_reg >= scan_need_reg);
-  wire step_fire = window_ready && det_room && !scan_done_reg && !unwind && !job_clear;
+
+  // col_reg runs one ahead of the CUT column r, so r lies in 0..R-1 exactly
+  // when col_reg is positive (its top bit is the sign)
+  wire cut_in_map = !col_reg[COL_W] && (col_reg[COL_W-1:0] != {COL_W{1'b0}});
+  wire step_fire = window_ready && det_room && (cm_room || !cut_in_map) && !scan_done_reg &&
+      !unwind && !job_clear;
   wire step_first = (lead_col_reg == {COL_W{1'b0}});
   wire step_last = (lead_col_reg == last_step_reg);
   wire frame_last = step_last && (scan_row_reg == last_row_reg);
@@ -343,6 +351,7 @@ module anm_rowbuf #(
   end
 
   assign scan_done = scan_done_reg;
+  assign cm_step   = step_fire && cut_in_map;
 
   // Slot state updates. A row releases the slot of its first window index,
   // and the last row releases every slot, read-back slots included.

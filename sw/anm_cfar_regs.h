@@ -33,8 +33,14 @@
 #define ANM_TABLE_ENTRY_MASK   0x00FFFFFFu
 #define ANM_TABLE_FRAC_BITS    16u
 #define ANM_WEIGHT_FRAC_BITS   14u
+#define ANM_CM_PITCH           4096u
+#define ANM_CM_WORD_BYTES      8u
+#define ANM_CM_FRAC_BITS       32u
+#define ANM_CM_TC_FRAC_BITS    16u
+#define ANM_CM_SHIFT_MIN       1u
+#define ANM_CM_SHIFT_MAX       8u
 
-#define ANM_ID_VALUE           0x414E4D01u
+#define ANM_ID_VALUE           0x414E4D02u
 
 /* Register offsets */
 #define ANM_REG_ID             0x0000u
@@ -70,6 +76,8 @@
 #define ANM_REG_REC_BASE_HI    0x012Cu
 #define ANM_REG_SNAP_BASE_LO   0x0130u
 #define ANM_REG_SNAP_BASE_HI   0x0134u
+#define ANM_REG_JOB_CMAP       0x0138u
+#define ANM_REG_JOB_CMAP_TC    0x013Cu
 #define ANM_REG_CHMASK0        0x0140u
 #define ANM_REG_CHMASK_COUNT   6u
 #define ANM_REG_CHMASK(w)      (ANM_REG_CHMASK0 + 4u * (uint32_t)(w))
@@ -85,6 +93,16 @@
 #define ANM_REG_LOOK_MAP_HI    0x0014u
 #define ANM_REG_LOOK(l, reg) \
     (ANM_REG_LOOK0 + ANM_REG_LOOK_STRIDE * (uint32_t)(l) + (reg))
+
+/* Per-look clutter map blocks, look l at ANM_REG_CMAP0 + l * ANM_REG_CMAP_STRIDE */
+#define ANM_REG_CMAP0          0x0200u
+#define ANM_REG_CMAP_STRIDE    0x0010u
+#define ANM_REG_CMAP_IN_LO     0x0000u
+#define ANM_REG_CMAP_IN_HI     0x0004u
+#define ANM_REG_CMAP_OUT_LO    0x0008u
+#define ANM_REG_CMAP_OUT_HI    0x000Cu
+#define ANM_REG_CMAP(l, reg) \
+    (ANM_REG_CMAP0 + ANM_REG_CMAP_STRIDE * (uint32_t)(l) + (reg))
 
 /* HI halves of 40-bit addresses */
 #define ANM_ADDR_HI_SHIFT      0u
@@ -117,7 +135,7 @@
 #define ANM_ERR_RESP_SHIFT     1u
 #define ANM_ERR_RESP_MASK      0x00000006u
 #define ANM_ERR_SOURCE_SHIFT   4u
-#define ANM_ERR_SOURCE_MASK    0x00000030u
+#define ANM_ERR_SOURCE_MASK    0x00000070u
 #define ANM_RESP_OKAY          0u
 #define ANM_RESP_EXOKAY        1u
 #define ANM_RESP_SLVERR        2u
@@ -126,6 +144,8 @@
 #define ANM_ERR_SRC_SNAP       1u
 #define ANM_ERR_SRC_MAP        2u
 #define ANM_ERR_SRC_GATHER     3u
+#define ANM_ERR_SRC_CM_RD      4u
+#define ANM_ERR_SRC_CM_WR      5u
 
 /* OUTSTANDING */
 #define ANM_OUTS_RD_SHIFT      0u
@@ -172,7 +192,10 @@
 #define ANM_CFGERR_CAP         (1u << 9)
 #define ANM_CFGERR_ALIGN       (1u << 10)
 #define ANM_CFGERR_STRIDE      (1u << 11)
-#define ANM_CFGERR_ALL         0x00000FFFu
+#define ANM_CFGERR_CMODE       (1u << 12)
+#define ANM_CFGERR_CSHIFT      (1u << 13)
+#define ANM_CFGERR_CALIGN      (1u << 14)
+#define ANM_CFGERR_ALL         0x00007FFFu
 
 /* Estimators */
 #define ANM_EST_CA             0u
@@ -227,6 +250,21 @@
 #define ANM_JTAG_TAG_SHIFT     0u
 #define ANM_JTAG_TAG_MASK      0x0000FFFFu
 
+/* JOB_CMAP and JOB_CMAP_TC */
+#define ANM_JCM_MODE_SHIFT     0u
+#define ANM_JCM_MODE_MASK      0x00000007u
+#define ANM_JCM_SHIFT_SHIFT    8u
+#define ANM_JCM_SHIFT_MASK     0x00000F00u
+#define ANM_JTC_TC_SHIFT       0u
+#define ANM_JTC_TC_MASK        0x00FFFFFFu
+
+/* Clutter map modes (CMODE) */
+#define ANM_CM_OFF             0u
+#define ANM_CM_INIT            1u
+#define ANM_CM_LEARN           2u
+#define ANM_CM_DETECT          3u
+#define ANM_CM_ALONE           4u
+
 /* Channel mask, a set bit includes the channel in the sum */
 #define ANM_CHMASK_WORD(c)     ((uint32_t)(c) / 32u)
 #define ANM_CHMASK_BIT(c)      (1u << ((uint32_t)(c) % 32u))
@@ -236,6 +274,8 @@
 #define ANM_RECORD_OFFSET(j)   ((uint64_t)(j) * ANM_RECORD_BYTES)
 #define ANM_SNAPSHOT_OFFSET(j, looks, l) \
     (((uint64_t)(j) * (looks) + (l)) * ANM_CELL_BYTES)
+#define ANM_CM_WORD_OFFSET(d, r) \
+    ((uint64_t)(d) * ANM_CM_PITCH + (uint64_t)(r) * ANM_CM_WORD_BYTES)
 
 /* Record, eight little-endian 32-bit words */
 #define ANM_REC_WORDS          8u

@@ -3,6 +3,8 @@
 `include "anm_defs.vh"
 
 module anm_ctl_bound_chk #(
+    parameter int MAX_RANGE    = `ANM_MAX_RANGE,
+    parameter int MAX_DOPPLER  = `ANM_MAX_DOPPLER,
     parameter int TROW_ENTRIES = `ANM_TROW_ENTRIES,
     parameter int POOL_ENTRIES = `ANM_POOL_ENTRIES
 ) (
@@ -18,6 +20,8 @@ module anm_ctl_bound_chk #(
     input logic                  unwind,
     input logic                  job_end,
     input logic [`ANM_RES_W-1:0] end_status,
+    input logic [`ANM_CFGERR_W-1:0] cfg_err,
+    input logic                  job_run,
     input logic                  rd0_cmd_valid,
     input logic                  rd0_cmd_ready,
     input logic [`ANM_RTAG_W-1:0] rd0_cmd_tag,
@@ -26,7 +30,8 @@ module anm_ctl_bound_chk #(
     input logic                  wr_idle,
     input logic                  int_idle,
     input logic                  rb_idle,
-    input logic                  gth_idle
+    input logic                  gth_idle,
+    input logic                  cm_idle
 );
 
   // The proof adds the peer's drain latency to the sequencer's own share
@@ -45,7 +50,7 @@ module anm_ctl_bound_chk #(
   logic [2:0] unwind_age;
 
   wire stop_event = job_open && (abort_req || rd_err_valid || wr_err_valid);
-  wire all_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle;
+  wire all_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle && cm_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -125,6 +130,69 @@ module anm_ctl_bound_chk #(
 
   wire config_end = job_end && (end_status == `ANM_RES_CONFIG);
 
+  // Every config check, recomputed from the job word with the limits of the
+  // register map. Bit b is check b of CFG_ERR.
+  function automatic logic [14:0] config_checks(input logic [`ANM_JOB_W-1:0] cfg);
+    int looks, range_cells, doppler, tr, gr, td, gd, est, fuse_k, osk, cap, cmode, cshift;
+    bit pooled, cm_reads, cm_writes;
+    logic [39:0] base;
+    logic [31:0] stride;
+    logic [14:0] bad;
+    looks = int'(cfg[`ANM_JOB_LOOKS]);
+    range_cells = int'(cfg[`ANM_JOB_RANGE]);
+    doppler = int'(cfg[`ANM_JOB_DOPPLER]);
+    tr = int'(cfg[`ANM_JOB_TR]);
+    gr = int'(cfg[`ANM_JOB_GR]);
+    td = int'(cfg[`ANM_JOB_TD]);
+    gd = int'(cfg[`ANM_JOB_GD]);
+    est = int'(cfg[`ANM_JOB_EST]);
+    fuse_k = int'(cfg[`ANM_JOB_FUSE_K]);
+    pooled = cfg[`ANM_JOB_POOLED];
+    osk = int'(cfg[`ANM_JOB_OSK]);
+    cap = int'(cfg[`ANM_JOB_CAP]);
+    cmode = int'(cfg[`ANM_JOB_CM_MODE]);
+    cshift = int'(cfg[`ANM_JOB_CM_SHIFT]);
+    cm_reads = (cmode >= 2) && (cmode <= 4);
+    cm_writes = (cmode >= 1) && (cmode <= 4);
+    bad = '0;
+    bad[0] = (looks == 0) || (looks > 4);
+    bad[1] = (range_cells == 0) || (range_cells > MAX_RANGE);
+    bad[2] = (doppler == 0) || (doppler > MAX_DOPPLER);
+    bad[3] = (tr == 0) || (tr > 32) || (gr > 4) || (td > 8);
+    bad[4] = range_cells < 2 * (tr + gr) + 1;
+    bad[5] = 2 * (td + gd) + 1 > doppler;
+    bad[6] = (est == 7);
+    bad[7] = !pooled && ((fuse_k == 0) || (fuse_k > looks));
+    bad[8] = ((est == 5) || (est == 6)) && ((osk == 0) || (osk > 2 * tr));
+    bad[9] = (cap == 0) || (cap > 4096);
+    base = cfg[`ANM_JOB_REC_BASE];
+    if (base[4:0] != 0) bad[10] = 1'b1;
+    base = cfg[`ANM_JOB_SNAP_BASE];
+    if (base[4:0] != 0) bad[10] = 1'b1;
+    for (int l = 0; l < 4; l++) begin
+      if (l < looks) begin
+        base = cfg[`ANM_JOB_CUBE_BASE_LSB(l)+:40];
+        if (base[4:0] != 0) bad[10] = 1'b1;
+        base = cfg[`ANM_JOB_MAP_BASE_LSB(l)+:40];
+        if (base[4:0] != 0) bad[10] = 1'b1;
+        stride = cfg[`ANM_JOB_DSTRIDE_LSB(l)+:32];
+        if (stride[4:0] != 0) bad[10] = 1'b1;
+        stride = cfg[`ANM_JOB_RSTRIDE_LSB(l)+:32];
+        if (stride[4:0] != 0) bad[10] = 1'b1;
+        if (stride < 768) bad[11] = 1'b1;
+        base = cfg[`ANM_JOB_CM_OUT_LSB(l)+:40];
+        if (cm_writes && base[4:0] != 0) bad[14] = 1'b1;
+        base = cfg[`ANM_JOB_CM_IN_LSB(l)+:40];
+        if (cm_reads && base[4:0] != 0) bad[14] = 1'b1;
+      end
+    end
+    bad[12] = (cmode > 4);
+    bad[13] = cm_reads && ((cshift == 0) || (cshift > 8));
+    return bad;
+  endfunction
+
+  wire [14:0] checks_expected = config_checks(job_cfg);
+
   // Watchdog
   a_watchdog_unwind :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,6 +237,27 @@ module anm_ctl_bound_chk #(
   a_bad_job_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) job_open && job_bad |-> !rd0_cmd_valid)
   else $error("read command in a job that fails its config check");
+
+  a_config_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      config_end |-> cfg_err == `ANM_CFGERR_W'(checks_expected) && checks_expected != '0)
+  else $error("CFG_ERR %h at a CONFIG end, the checks give %h", $sampled(cfg_err),
+              $sampled(checks_expected));
+
+  a_clean_not_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end && checks_expected == '0 |-> end_status != `ANM_RES_CONFIG)
+  else $error("job that passes every config check ended CONFIG");
+
+  a_failed_not_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end && checks_expected != '0 |-> end_status != `ANM_RES_DONE)
+  else $error("job that fails a config check ended DONE");
+
+  a_failed_no_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_open && checks_expected != '0 |-> !job_run && !rd0_cmd_valid)
+  else $error("job that fails a config check reached the run state");
 
   a_bad_job_not_done :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -319,6 +408,8 @@ module anm_ctl_bound_chk #(
 endmodule
 
 bind anm_ctl anm_ctl_bound_chk #(
+    .MAX_RANGE   (MAX_RANGE),
+    .MAX_DOPPLER (MAX_DOPPLER),
     .TROW_ENTRIES(TROW_ENTRIES),
     .POOL_ENTRIES(POOL_ENTRIES)
 ) u_ctl_bound_chk (
@@ -334,6 +425,8 @@ bind anm_ctl anm_ctl_bound_chk #(
     .unwind         (unwind),
     .job_end        (job_end),
     .end_status     (end_status),
+    .cfg_err        (cfg_err),
+    .job_run        (job_run),
     .rd0_cmd_valid  (rd0_cmd_valid),
     .rd0_cmd_ready  (rd0_cmd_ready),
     .rd0_cmd_tag    (rd0_cmd_tag),
@@ -342,5 +435,6 @@ bind anm_ctl anm_ctl_bound_chk #(
     .wr_idle        (wr_idle),
     .int_idle       (int_idle),
     .rb_idle        (rb_idle),
-    .gth_idle       (gth_idle)
+    .gth_idle       (gth_idle),
+    .cm_idle        (cm_idle)
 );

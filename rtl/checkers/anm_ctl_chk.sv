@@ -3,47 +3,58 @@
 `include "anm_defs.vh"
 
 module anm_ctl_chk (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     job_pending,
-    input logic                     job_start,
-    input logic                     job_clear,
-    input logic                     unwind,
-    input logic                     job_end,
-    input logic [   `ANM_RES_W-1:0] end_status,
-    input logic [`ANM_CFGERR_W-1:0] cfg_err,
-    input logic                     timeout,
-    input logic                     ctl_busy,
-    input logic                     table_busy,
-    input logic                     tbl_rd_en,
-    input logic                     sh_wr_en,
-    input logic                     kp_wr_en,
-    input logic                     rd0_cmd_valid,
-    input logic                     rd0_cmd_ready,
-    input logic [  `ANM_ADDR_W-1:0] rd0_cmd_addr,
-    input logic [ `ANM_BEATS_W-1:0] rd0_cmd_beats,
-    input logic [  `ANM_RTAG_W-1:0] rd0_cmd_tag,
-    input logic                     rd_idle,
-    input logic                     wr_idle
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      job_pending,
+    input logic                      job_start,
+    input logic                      job_clear,
+    input logic                      unwind,
+    input logic                      job_end,
+    input logic [    `ANM_RES_W-1:0] end_status,
+    input logic [ `ANM_CFGERR_W-1:0] cfg_err,
+    input logic                      timeout,
+    input logic                      ctl_busy,
+    input logic                      job_run,
+    input logic                      table_busy,
+    input logic                      tbl_rd_en,
+    input logic                      sh_wr_en,
+    input logic                      kp_wr_en,
+    input logic                      rd0_cmd_valid,
+    input logic                      rd0_cmd_ready,
+    input logic [   `ANM_ADDR_W-1:0] rd0_cmd_addr,
+    input logic [  `ANM_BEATS_W-1:0] rd0_cmd_beats,
+    input logic [   `ANM_RTAG_W-1:0] rd0_cmd_tag,
+    input logic                      rd_idle,
+    input logic                      wr_idle,
+    input logic                      cm_idle,
+    input logic [`ANM_DOPPLER_W-1:0] gen_row_reg,
+    input logic [`ANM_DOPPLER_W-1:0] last_row_reg,
+    input logic                      gen_row_last_reg
 );
 
   // Job bookkeeping
   logic job_open;
   logic command_seen;
+  logic run_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_open <= 1'b0;
       command_seen <= 1'b0;
+      run_seen <= 1'b0;
     end else begin
       if (job_start) begin
         job_open <= 1'b1;
         command_seen <= 1'b0;
+        run_seen <= 1'b0;
       end else if (job_end) begin
         job_open <= 1'b0;
       end
       if (rd0_cmd_valid) begin
         command_seen <= 1'b1;
+      end
+      if (job_run) begin
+        run_seen <= 1'b1;
       end
     end
   end
@@ -114,6 +125,33 @@ module anm_ctl_chk (
   ))
   else $error("read command changed while stalled");
 
+  // Run state: after the config check and the table copy, never while
+  // unwinding, and left only by unwinding or by the job end
+  a_run_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_run |-> job_open && ctl_busy && !unwind && !table_busy && !sh_wr_en && !kp_wr_en &&
+        !job_clear && !job_end)
+  else $error("job_run outside the run state");
+
+  a_run_leave :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(job_run) |-> unwind || job_end)
+  else $error("job_run fell without unwind or job end");
+
+  a_cmd_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) rd0_cmd_valid |-> job_run)
+  else $error("read command outside the run state");
+
+  a_no_run_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end && end_status == `ANM_RES_CONFIG |-> !run_seen)
+  else $error("run state in a job with a config error");
+
+  // The registered last-row flag matches the row it was set with
+  a_row_last_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_run |-> gen_row_last_reg == (gen_row_reg == last_row_reg))
+  else $error("last-row flag does not match the command row");
+
   // Table port
   a_table_owned :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_rd_en |-> table_busy)
@@ -121,8 +159,12 @@ module anm_ctl_chk (
 
   // Unwind
   a_unwind_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(unwind) |-> $past(rd_idle && wr_idle))
-  else $error("unwind dropped with AXI transactions outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      unwind
+  ) |-> $past(
+      rd_idle && wr_idle && cm_idle
+  ))
+  else $error("unwind dropped with AXI or clutter map work outstanding");
 
   a_unwind_clear :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(unwind) |-> job_clear && job_end)
@@ -131,26 +173,31 @@ module anm_ctl_chk (
 endmodule
 
 bind anm_ctl anm_ctl_chk u_ctl_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_pending  (job_pending),
-    .job_start    (job_start),
-    .job_clear    (job_clear),
-    .unwind       (unwind),
-    .job_end      (job_end),
-    .end_status   (end_status),
-    .cfg_err      (cfg_err),
-    .timeout      (timeout),
-    .ctl_busy     (ctl_busy),
-    .table_busy   (table_busy),
-    .tbl_rd_en    (tbl_rd_en),
-    .sh_wr_en     (sh_wr_en),
-    .kp_wr_en     (kp_wr_en),
-    .rd0_cmd_valid(rd0_cmd_valid),
-    .rd0_cmd_ready(rd0_cmd_ready),
-    .rd0_cmd_addr (rd0_cmd_addr),
-    .rd0_cmd_beats(rd0_cmd_beats),
-    .rd0_cmd_tag  (rd0_cmd_tag),
-    .rd_idle      (rd_idle),
-    .wr_idle      (wr_idle)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_pending     (job_pending),
+    .job_start       (job_start),
+    .job_clear       (job_clear),
+    .unwind          (unwind),
+    .job_end         (job_end),
+    .end_status      (end_status),
+    .cfg_err         (cfg_err),
+    .timeout         (timeout),
+    .ctl_busy        (ctl_busy),
+    .job_run         (job_run),
+    .table_busy      (table_busy),
+    .tbl_rd_en       (tbl_rd_en),
+    .sh_wr_en        (sh_wr_en),
+    .kp_wr_en        (kp_wr_en),
+    .rd0_cmd_valid   (rd0_cmd_valid),
+    .rd0_cmd_ready   (rd0_cmd_ready),
+    .rd0_cmd_addr    (rd0_cmd_addr),
+    .rd0_cmd_beats   (rd0_cmd_beats),
+    .rd0_cmd_tag     (rd0_cmd_tag),
+    .rd_idle         (rd_idle),
+    .wr_idle         (wr_idle),
+    .cm_idle         (cm_idle),
+    .gen_row_reg     (gen_row_reg),
+    .last_row_reg    (last_row_reg),
+    .gen_row_last_reg(gen_row_last_reg)
 );

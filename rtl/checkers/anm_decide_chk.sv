@@ -1,4 +1,4 @@
-// Decision checks: fixed latency, look count and fusion rules, shadow loads
+// Decision checks: fixed latency, look count, clutter gating and fusion rules, shadow loads
 
 `include "anm_defs.vh"
 
@@ -7,13 +7,17 @@ module anm_decide_chk (
     input logic                      rst_n,
     input logic                      job_clear,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the window, size and fusion fields are checked
+    // Only the look count, fusion and clutter mode fields are checked
     input logic [    `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                      sh_wr_en,
     input logic                      sh_wr_pooled,
     input logic [               8:0] sh_wr_addr,
     input logic                      ws_valid,
+    input logic [`ANM_MAX_LOOKS-1:0] cm_look_pass,
+    input logic                      cm_pool_pass,
+    input logic [`ANM_MAX_LOOKS-1:0] look_declare,
+    input logic                      pool_declare,
     input logic                      dc_valid,
     input logic [`ANM_MAX_LOOKS-1:0] dc_mask,
     input logic                      dc_fused,
@@ -21,14 +25,42 @@ module anm_decide_chk (
 );
 
   localparam int LATENCY = 17;
+  // The spatial tests are read where the per-look and pooled multiply-compares
+  // end, 12 and 15 cycles after ws_valid
+  localparam int LOOK_TEST_LAG = LATENCY - 12;
+  localparam int POOL_TEST_LAG = LATENCY - 15;
+  localparam int CM_LAG = LATENCY - `ANM_CM_PASS_LATENCY;
 
   int   looks;
   int   fuse_k;
   logic pooled;
+  logic cm_detect;
+  logic cm_alone;
 
-  assign looks  = int'(job_cfg[`ANM_JOB_LOOKS]);
+  assign looks = int'(job_cfg[`ANM_JOB_LOOKS]);
   assign fuse_k = int'(job_cfg[`ANM_JOB_FUSE_K]);
   assign pooled = job_cfg[`ANM_JOB_POOLED];
+  assign cm_detect = (job_cfg[`ANM_JOB_CM_MODE] == 3'd3);
+  assign cm_alone = (job_cfg[`ANM_JOB_CM_MODE] == 3'd4);
+
+  // Decisions expected from the raw spatial and clutter tests of the cell
+  function automatic logic [`ANM_MAX_LOOKS-1:0] expected_mask(
+      input logic [`ANM_MAX_LOOKS-1:0] spatial, input logic [`ANM_MAX_LOOKS-1:0] clutter,
+      input int look_count, input logic detect, input logic alone);
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      if (l >= look_count) expected_mask[l] = 1'b0;
+      else if (alone) expected_mask[l] = clutter[l];
+      else if (detect) expected_mask[l] = spatial[l] && clutter[l];
+      else expected_mask[l] = spatial[l];
+    end
+  endfunction
+
+  function automatic logic expected_pool(input logic spatial, input logic clutter,
+                                         input logic detect, input logic alone);
+    if (alone) expected_pool = clutter;
+    else if (detect) expected_pool = spatial && clutter;
+    else expected_pool = spatial;
+  endfunction
 
   // Cycles since reset or job_clear, which drop the bundles in flight
   logic [4:0] age_reg;
@@ -48,6 +80,21 @@ module anm_decide_chk (
       ws_valid, LATENCY
   ))
   else $error("decide: cell not at the fixed latency");
+  /* verilator lint_on TICKCOUNT */
+
+  /* verilator lint_off TICKCOUNT */
+  a_clutter_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_valid |-> dc_mask == expected_mask(
+      $past(look_declare, LOOK_TEST_LAG), $past(cm_look_pass, CM_LAG), looks, cm_detect, cm_alone
+  ))
+  else $error("decide: per-look decisions do not follow the clutter map mode");
+
+  a_clutter_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dc_valid && pooled |-> dc_fused == expected_pool(
+      $past(pool_declare, POOL_TEST_LAG), $past(cm_pool_pass, CM_LAG), cm_detect, cm_alone
+  ))
+  else $error("decide: pooled decision does not follow the clutter map mode");
   /* verilator lint_on TICKCOUNT */
 
   a_mask_looks :
@@ -93,6 +140,10 @@ bind anm_decide anm_decide_chk u_decide_chk (
     .sh_wr_pooled(sh_wr_pooled),
     .sh_wr_addr  (sh_wr_addr),
     .ws_valid    (ws_valid),
+    .cm_look_pass(cm_look_pass),
+    .cm_pool_pass(cm_pool_pass),
+    .look_declare(look_declare),
+    .pool_declare(pool_declare),
     .dc_valid    (dc_valid),
     .dc_mask     (dc_mask),
     .dc_fused    (dc_fused),

@@ -20,7 +20,13 @@ module anm_regs_chk (
     input logic                       abort_req,
     input logic                       table_busy,
     input logic                       tbl_rd_en,
-    input logic                       table_rd_pending
+    input logic                       table_rd_pending,
+    input logic                       rd_err_valid,
+    input logic [ `ANM_ERR_SRC_W-1:0] rd_err_source,
+    input logic                       wr_err_valid,
+    input logic [ `ANM_ERR_SRC_W-1:0] wr_err_source,
+    input logic                       err_valid,
+    input logic [ `ANM_ERR_SRC_W-1:0] err_source
 );
 
   // APB
@@ -68,6 +74,34 @@ module anm_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) abort_req |-> jobq_count <= 1)
   else $error("job queue not emptied by abort");
 
+  // Error capture: the first error of a job, the read side when both fail
+  // at once, with the source code as the unit gave it
+  a_err_source_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !job_start && !err_valid && rd_err_valid |=> err_valid && err_source == $past(
+      rd_err_source
+  ))
+  else $error("read error source not captured");
+
+  a_err_source_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !job_start && !err_valid && !rd_err_valid && wr_err_valid |=>
+        err_valid && err_source == $past(
+      wr_err_source
+  ))
+  else $error("write error source not captured");
+
+  a_err_source_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !job_start && err_valid |=> err_valid && $stable(
+      err_source
+  ))
+  else $error("captured error replaced before the next job");
+
+  a_err_source_code :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_source <= `ANM_ERR_SRC_CM_WR)
+  else $error("error source code out of range");
+
   // Interrupt and table port
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -101,5 +135,11 @@ bind anm_regs anm_regs_chk u_regs_chk (
     .abort_req       (abort_req),
     .table_busy      (table_busy),
     .tbl_rd_en       (tbl_rd_en),
-    .table_rd_pending(table_rd_pending_reg)
+    .table_rd_pending(table_rd_pending_reg),
+    .rd_err_valid    (rd_err_valid),
+    .rd_err_source   (rd_err_source),
+    .wr_err_valid    (wr_err_valid),
+    .wr_err_source   (wr_err_source),
+    .err_valid       (err_valid_reg),
+    .err_source      (err_source_reg)
 );

@@ -8,6 +8,10 @@ module anm_rowbuf_chk #(
 ) (
     input logic                      clk,
     input logic                      rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the size and range window fields are checked
+    input logic [    `ANM_JOB_W-1:0] job_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                      job_clear,
     input logic                      unwind,
     input logic                      fill_valid,
@@ -21,12 +25,15 @@ module anm_rowbuf_chk #(
     input logic [   `ANM_RTAG_W-1:0] mapbk_tag,
     input logic                      mapbk_last,
     input logic                      det_room,
+    input logic                      cm_room,
+    input logic                      cm_step,
     input logic                      sc_valid,
     input logic                      sc_first,
     input logic [         SLOTS-1:0] sc_arm_a_mask,
     input logic [         SLOTS-1:0] sc_arm_b_mask,
     input logic [         SLOTS-1:0] sc_prev_mask,
     input logic [         SLOTS-1:0] sc_next_mask,
+    input logic [    `ANM_COL_W-1:0] sc_lead_col,
     input logic                      scan_done,
     input logic                      slots_free,
     input logic                      idle,
@@ -44,6 +51,8 @@ module anm_rowbuf_chk #(
     input logic [         SLOTS-1:0] cut_rot_reg,
     input logic [         SLOTS-1:0] base_rot_reg,
     input logic                      step_fire,
+    input logic                      step_last,
+    input logic [    `ANM_COL_W-1:0] lead_col_reg,
     input logic                      lead_read,
     input logic                      col_read,
     input logic [`ANM_DOPPLER_W-1:0] scan_row_reg,
@@ -240,6 +249,60 @@ module anm_rowbuf_chk #(
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !sc_valid && !write_phase_reg)
   else $error("rowbuf idle with work in flight");
+
+  // Clutter map steps. A step whose CUT column r = lead - Tr - Gr lies in
+  // 0..R-1 takes a clutter word per look, so it issues only with cm_room,
+  // and its cell reaches winsum two cycles later.
+  int reach;
+  int range_cells;
+  int doppler;
+  wire cut_in_map = int'(lead_col_reg) >= reach && int'(lead_col_reg) < range_cells + reach;
+  wire cell_out = sc_valid && int'(sc_lead_col) >= reach;
+
+  assign reach = int'(job_cfg[`ANM_JOB_TR]) + int'(job_cfg[`ANM_JOB_GR]);
+  assign range_cells = int'(job_cfg[`ANM_JOB_RANGE]);
+  assign doppler = int'(job_cfg[`ANM_JOB_DOPPLER]);
+
+  a_cm_room :
+  assert property (@(posedge clk) disable iff (!rst_n) step_fire && cut_in_map |-> cm_room)
+  else $error("rowbuf step with its CUT in the map issued without cm_room");
+
+  a_cm_step :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_step == (step_fire && cut_in_map))
+  else $error("rowbuf cm_step does not match the issued step");
+
+  logic [1:0] clear_age_reg;
+  logic [`ANM_COL_W-1:0] row_steps_reg;
+  logic [31:0] frame_steps_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      clear_age_reg   <= '0;
+      row_steps_reg   <= '0;
+      frame_steps_reg <= '0;
+    end else begin
+      if (clear_age_reg != 2'd2) clear_age_reg <= clear_age_reg + 2'd1;
+      if (step_fire && step_last) row_steps_reg <= '0;
+      else if (cm_step) row_steps_reg <= row_steps_reg + 1'b1;
+      if (cm_step) frame_steps_reg <= frame_steps_reg + 1;
+    end
+  end
+
+  a_cm_steps_row :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      step_fire && step_last |-> int'(row_steps_reg) + int'(cm_step) == range_cells)
+  else $error("rowbuf row with %0d clutter steps, not R", $sampled(row_steps_reg) + $sampled(cm_step));
+
+  a_cm_steps_frame :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      $rose(scan_done) |-> frame_steps_reg == 32'(range_cells * doppler))
+  else $error("rowbuf frame with %0d clutter steps, not R*D", $sampled(frame_steps_reg));
+
+  // Every cell that winsum passes on came from exactly one clutter step
+  a_cm_step_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_age_reg == 2'd2 |-> cell_out == $past(cm_step, 2))
+  else $error("rowbuf cell on the scan outputs without its clutter step");
 
   // Masks stay put within a row
   logic [4*SLOTS-1:0] masks_reg;

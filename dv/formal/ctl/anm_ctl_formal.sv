@@ -22,7 +22,7 @@ module anm_ctl_formal #(
     input logic                     map_row_ack_in,
     input logic                     scan_done_in,
     input logic                     frame_done_in,
-    input logic [              4:0] idle_in,
+    input logic [              5:0] idle_in,
     input logic [`ANM_TENTRY_W-1:0] table_data_in,
 
     // Job fields, sampled at job_start
@@ -39,7 +39,11 @@ module anm_ctl_formal #(
     input logic [ 6:0] osk_in,
     input logic [12:0] cap_in,
     input logic [ 7:0] stride_in,
-    input logic        misaligned_in
+    input logic        misaligned_in,
+    input logic [ 2:0] cm_mode_in,
+    input logic [ 3:0] cm_shift_in,
+    input logic [ 3:0] cm_in_misaligned_in,
+    input logic [ 3:0] cm_out_misaligned_in
 );
 
   // Sizes: a frame of at most 4 cells by 3 rows keeps the run short, and
@@ -91,6 +95,10 @@ module anm_ctl_formal #(
   logic [12:0] cap_reg;
   logic [7:0] stride_reg;
   logic misaligned_reg;
+  logic [2:0] cm_mode_reg;
+  logic [3:0] cm_shift_reg;
+  logic [3:0] cm_in_misaligned_reg;
+  logic [3:0] cm_out_misaligned_reg;
 
   wire job_start;
 
@@ -110,12 +118,17 @@ module anm_ctl_formal #(
       cap_reg        <= cap_in;
       stride_reg     <= stride_in;
       misaligned_reg <= misaligned_in;
+      cm_mode_reg    <= cm_mode_in;
+      cm_shift_reg   <= cm_shift_in;
+      cm_in_misaligned_reg  <= cm_in_misaligned_in;
+      cm_out_misaligned_reg <= cm_out_misaligned_in;
     end
   end
 
   // Addresses play no part in the sequencing, so the bases are zero and only
   // the range stride of each look is chosen: packed (768), one run per cell
   // (1024) or too short (32). The misaligned flag sets bit 0 of the record base.
+  // A clutter base is 32 (aligned) or 48 (misaligned by its highest checked bit).
   function automatic logic [31:0] range_stride(input logic [1:0] choice);
     case (choice)
       2'd0:    range_stride = 32'd768;
@@ -144,7 +157,11 @@ module anm_ctl_formal #(
     for (int l = 0; l < LOOKS; l++) begin
       job_cfg[`ANM_JOB_DSTRIDE_LSB(l)+:32] = 32'd4096;
       job_cfg[`ANM_JOB_RSTRIDE_LSB(l)+:32] = range_stride(stride_reg[2*l+:2]);
+      job_cfg[`ANM_JOB_CM_IN_LSB(l)+:40] = {34'd0, 1'b1, cm_in_misaligned_reg[l], 4'd0};
+      job_cfg[`ANM_JOB_CM_OUT_LSB(l)+:40] = {34'd0, 1'b1, cm_out_misaligned_reg[l], 4'd0};
     end
+    job_cfg[`ANM_JOB_CM_MODE] = cm_mode_reg;
+    job_cfg[`ANM_JOB_CM_SHIFT] = cm_shift_reg;
   end
 
   // Design
@@ -156,6 +173,7 @@ module anm_ctl_formal #(
   wire timeout;
   wire ctl_busy;
   wire ctl_unwinding;
+  wire job_run;
   wire table_busy;
   wire tbl_rd_en;
   wire [`ANM_TADDR_W-1:0] tbl_rd_addr;
@@ -192,6 +210,7 @@ module anm_ctl_formal #(
       .timeout        (timeout),
       .ctl_busy       (ctl_busy),
       .ctl_unwinding  (ctl_unwinding),
+      .job_run        (job_run),
       .table_busy     (table_busy),
       .tbl_rd_en      (tbl_rd_en),
       .tbl_rd_addr    (tbl_rd_addr),
@@ -217,7 +236,8 @@ module anm_ctl_formal #(
       .wr_idle        (idle_in[1]),
       .int_idle       (idle_in[2]),
       .rb_idle        (idle_in[3]),
-      .gth_idle       (idle_in[4])
+      .gth_idle       (idle_in[4]),
+      .cm_idle        (idle_in[5])
   );
 
   // Job bookkeeping. A job is open from the cycle after job_start up to and
@@ -231,6 +251,7 @@ module anm_ctl_formal #(
   logic [31:0] watch_reg;
   logic [3:0] overrun_reg;
   logic command_seen_reg;
+  logic run_seen_reg;
   logic stop_seen_reg;
   logic [3:0] stop_age_reg;
   logic [2:0] unwind_age_reg;
@@ -247,6 +268,7 @@ module anm_ctl_formal #(
       watch_reg <= '0;
       overrun_reg <= '0;
       command_seen_reg <= 1'b0;
+      run_seen_reg <= 1'b0;
       stop_seen_reg <= 1'b0;
       stop_age_reg <= '0;
       unwind_age_reg <= '0;
@@ -287,6 +309,12 @@ module anm_ctl_formal #(
         command_seen_reg <= 1'b0;
       end else if (rd0_cmd_valid) begin
         command_seen_reg <= 1'b1;
+      end
+
+      if (job_start) begin
+        run_seen_reg <= 1'b0;
+      end else if (job_run) begin
+        run_seen_reg <= 1'b1;
       end
 
       if (job_start) begin
@@ -397,20 +425,33 @@ module anm_ctl_formal #(
   endgenerate
 
   // Config errors the wrapper can see for itself: looks, sizes, cap,
-  // estimator 7, a short stride on a used look and the misaligned record base
+  // estimator 7, a short stride on a used look, the misaligned record base,
+  // and the clutter mode, shift and base alignment
   logic short_stride;
+  logic cm_misaligned;
+
+  wire cm_reads = (cm_mode_reg >= 3'd2) && (cm_mode_reg <= 3'd4);
+  wire cm_writes = (cm_mode_reg >= 3'd1) && (cm_mode_reg <= 3'd4);
 
   always_comb begin
     short_stride = 1'b0;
+    cm_misaligned = 1'b0;
     for (int l = 0; l < LOOKS; l++) begin
       if (l < looks_reg && stride_reg[2*l+:2] == 2'd2) short_stride = 1'b1;
+      if (l < looks_reg && ((cm_reads && cm_in_misaligned_reg[l]) ||
+                            (cm_writes && cm_out_misaligned_reg[l]))) begin
+        cm_misaligned = 1'b1;
+      end
     end
   end
+
+  wire cm_bad = (cm_mode_reg > 3'd4) || (cm_reads && (cm_shift_reg == '0 || cm_shift_reg > 4'd8)) ||
+      cm_misaligned;
 
   wire job_bad = (looks_reg == 3'd0) || (looks_reg > 3'(LOOKS)) || (range_reg == '0) ||
       (range_reg > 10'(MAX_RANGE)) || (doppler_reg == '0) || (doppler_reg > 9'(MAX_DOPPLER)) ||
       (cap_reg == '0) || (cap_reg > 13'(`ANM_MAX_CAP)) || (est_reg == 3'd7) || short_stride ||
-      misaligned_reg;
+      misaligned_reg || cm_bad;
 
   wire config_end = job_end && (end_status == `ANM_RES_CONFIG);
 
@@ -493,6 +534,14 @@ module anm_ctl_formal #(
       p_bad_job_quiet : assert (!job_open_reg || !job_bad || !rd0_cmd_valid);
       p_bad_job_not_done :
       assert (!job_open_reg || !job_bad || !job_end || end_status != `ANM_RES_DONE);
+
+      // 5. The run state comes after the check and the copy, and never while unwinding
+      p_run_quiet :
+      assert (!job_run || (job_open_reg && !unwind && !table_busy && !sh_wr_en && !kp_wr_en &&
+                           !job_end));
+      p_config_no_run : assert (!config_end || (!run_seen_reg && !job_run));
+      p_bad_job_no_run : assert (!job_open_reg || !job_bad || !job_run);
+      p_cmd_in_run : assert (!rd0_cmd_valid || job_run);
     end
   end
 
@@ -562,10 +611,19 @@ module anm_ctl_formal #(
       h_cmd_early :
       assert (!(state == S_LOAD || state == S_CHECK || state == S_COPY) || !command_seen_reg);
       h_cmd_clean : assert (!command_seen_reg || cfg_clean);
+      h_run_early :
+      assert (!(state == S_LOAD || state == S_CHECK || state == S_COPY) || !run_seen_reg);
+      h_run_clean : assert (!run_seen_reg || cfg_clean);
+      h_run_table : assert (state != S_RUN || !u_ctl.table_busy_reg);
+      h_run_kp : assert (state != S_RUN || (!u_ctl.kp_active_reg && !u_ctl.kp_wr_en_reg));
+      h_row_last :
+      assert (!(state == S_COPY || state == S_RUN) ||
+              u_ctl.gen_row_last_reg == (u_ctl.gen_row_reg == u_ctl.last_row_reg));
       h_cfg_run : assert (!(state == S_COPY || state == S_RUN) || cfg_clean);
       h_cfg_bad : assert (!job_bad || state == S_IDLE || state == S_LOAD || !cfg_clean);
       h_end_config :
-      assert (state != S_END || !status_config || (job_age_reg == 3'd3 && !command_seen_reg));
+      assert (state != S_END || !status_config ||
+              (job_age_reg == 3'd3 && !command_seen_reg && !run_seen_reg));
       h_end_clean : assert (state != S_END || u_ctl.status_reg != `ANM_RES_DONE || cfg_clean);
     end
   end
@@ -750,13 +808,15 @@ module anm_ctl_formal #(
   endgenerate
 
   // Reach goals, run as BMC tasks that expect a failure: a frame that
-  // completes, a config error, and a timeout, an abort and a bus error each
-  // after the first read command
+  // completes, a config error, a timeout, an abort and a bus error each
+  // after the first read command, and a config error with the clutter shift
+  // and base bits both set
   wire reach_config = job_end && end_status == `ANM_RES_CONFIG;
   wire reach_done = job_end && end_status == `ANM_RES_DONE;
   wire reach_timeout = job_end && end_status == `ANM_RES_TIMEOUT && command_seen_reg;
   wire reach_abort = job_end && end_status == `ANM_RES_ABORTED && command_seen_reg;
   wire reach_bus = job_end && end_status == `ANM_RES_BUS && command_seen_reg;
+  wire reach_cm_config = reach_config && cfg_err[`ANM_CFGERR_CSHIFT] && cfg_err[`ANM_CFGERR_CALIGN];
 
   always_comb begin
     if (rst_n) begin
@@ -766,6 +826,7 @@ module anm_ctl_formal #(
         3: r_config : assert (!reach_config);
         4: r_abort : assert (!reach_abort);
         5: r_bus : assert (!reach_bus);
+        6: r_cm_config : assert (!reach_cm_config);
         default: ;
       endcase
     end

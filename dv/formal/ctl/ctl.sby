@@ -2,11 +2,13 @@
 # table copy cut to a 32-entry row and a 64-entry pooled region, any 32-bit
 # watchdog budget, a drain of 4 cycles, and read commands taken within 2
 # cycles, map row acks within 4 and the frame drained within 4 on the normal
-# path. prove: the watchdog, abort, bus error and config error bounds,
+# path. prove: the watchdog, abort, bus error and config error bounds (the
+# clutter mode, shift and base checks among them) and the run state rules,
 # k-induction of depth 4. bound_done: the DONE bound, k-induction of depth 3.
 # Both are unbounded. The reach tasks expect their goal to fail within 120
-# cycles: a completed frame, a config error, and a timeout, an abort and a
-# bus error each after the first read command.
+# cycles: a completed frame, a config error, a timeout, an abort and a bus
+# error each after the first read command, and a config error that reports
+# the clutter shift and base checks together.
 
 [tasks]
 prove
@@ -16,6 +18,7 @@ reach_config reach
 reach_timeout reach
 reach_abort reach
 reach_bus reach
+reach_cm_config reach
 
 [options]
 prove: mode prove
@@ -40,6 +43,7 @@ reach_timeout: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_f
 reach_config: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=3
 reach_abort: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=4
 reach_bus: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=5
+reach_cm_config: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=6
 prep -top anm_ctl_formal
 
 [files]

@@ -11,6 +11,9 @@ module tb_anm_regs;
 
   localparam CLK_HALF = 5;
 
+  // Version 2 of the block, the first with the clutter map registers
+  localparam logic [31:0] ID_VALUE = 32'h414E_4D02;
+
   logic clk;
   logic rst_n = 1'b0;
 
@@ -54,11 +57,11 @@ module tb_anm_regs;
   logic rd_err_valid = 1'b0;
   logic [1:0] rd_err_resp = '0;
   logic [`ANM_ADDR_W-1:0] rd_err_addr = '0;
-  logic rd_err_source = 1'b0;
+  logic [`ANM_ERR_SRC_W-1:0] rd_err_source = '0;
   logic wr_err_valid = 1'b0;
   logic [1:0] wr_err_resp = '0;
   logic [`ANM_ADDR_W-1:0] wr_err_addr = '0;
-  logic wr_err_source = 1'b0;
+  logic [`ANM_ERR_SRC_W-1:0] wr_err_source = '0;
   logic [`ANM_OUTS_W-1:0] rd_outstanding = '0;
   logic [`ANM_OUTS_W-1:0] wr_outstanding = '0;
 
@@ -300,6 +303,13 @@ module tb_anm_regs;
     staging.push_back('{`ANM_REG_REC_BASE_HI, mask_of(`ANM_ADDR_W - 33, 0)});
     staging.push_back('{`ANM_REG_SNAP_BASE_LO, 32'hFFFF_FFFF});
     staging.push_back('{`ANM_REG_SNAP_BASE_HI, mask_of(`ANM_ADDR_W - 33, 0)});
+    m = '0;
+    m[`ANM_JCM_MODE] = '1;
+    m[`ANM_JCM_SHIFT] = '1;
+    staging.push_back('{`ANM_REG_JOB_CMAP, m});
+    m = '0;
+    m[`ANM_JTC_TC] = '1;
+    staging.push_back('{`ANM_REG_JOB_CMAP_TC, m});
     for (int k = 0; k < `ANM_REG_CHMASK_COUNT; k++) begin
       staging.push_back('{`ANM_REG_CHMASK0 + 16'(4 * k), 32'hFFFF_FFFF});
     end
@@ -312,6 +322,13 @@ module tb_anm_regs;
       staging.push_back('{base + `ANM_REG_LOOK_MAP_LO, 32'hFFFF_FFFF});
       staging.push_back('{base + `ANM_REG_LOOK_MAP_HI, mask_of(`ANM_ADDR_W - 33, 0)});
     end
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      logic [15:0] base = `ANM_REG_CMAP0 + 16'(l * `ANM_REG_CMAP_STRIDE);
+      staging.push_back('{base + `ANM_REG_CMAP_IN_LO, 32'hFFFF_FFFF});
+      staging.push_back('{base + `ANM_REG_CMAP_IN_HI, mask_of(`ANM_ADDR_W - 33, 0)});
+      staging.push_back('{base + `ANM_REG_CMAP_OUT_LO, 32'hFFFF_FFFF});
+      staging.push_back('{base + `ANM_REG_CMAP_OUT_HI, mask_of(`ANM_ADDR_W - 33, 0)});
+    end
   endtask
 
   // Read-only registers and their reset values
@@ -319,7 +336,7 @@ module tb_anm_regs;
 
   task automatic build_read_only_list();
     read_only.delete();
-    read_only.push_back('{`ANM_REG_ID, `ANM_ID_VALUE});
+    read_only.push_back('{`ANM_REG_ID, ID_VALUE});
     read_only.push_back('{`ANM_REG_STATUS, 32'h0});
     read_only.push_back('{`ANM_REG_ERR_INFO, 32'h0});
     read_only.push_back('{`ANM_REG_ERR_ADDR_LO, 32'h0});
@@ -374,6 +391,11 @@ module tb_anm_regs;
     job[`ANM_JOB_SNAP_BASE] = {
       staged[`ANM_REG_SNAP_BASE_HI][`ANM_ADDR_W-33:0], staged[`ANM_REG_SNAP_BASE_LO]
     };
+    v = staged[`ANM_REG_JOB_CMAP];
+    job[`ANM_JOB_CM_MODE] = v[`ANM_JCM_MODE];
+    job[`ANM_JOB_CM_SHIFT] = v[`ANM_JCM_SHIFT];
+    v = staged[`ANM_REG_JOB_CMAP_TC];
+    job[`ANM_JOB_CM_TC] = v[`ANM_JTC_TC];
     for (int k = 0; k < `ANM_REG_CHMASK_COUNT; k++) begin
       mask[32*k+:32] = staged[`ANM_REG_CHMASK0+16'(4*k)];
     end
@@ -391,6 +413,19 @@ module tb_anm_regs;
       `ANM_JOB_MAP_BASE_LSB(l)
       +:`ANM_ADDR_W] = {
         staged[base+`ANM_REG_LOOK_MAP_HI][`ANM_ADDR_W-33:0], staged[base+`ANM_REG_LOOK_MAP_LO]
+      };
+    end
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      logic [15:0] base = `ANM_REG_CMAP0 + 16'(l * `ANM_REG_CMAP_STRIDE);
+      job[
+      `ANM_JOB_CM_IN_LSB(l)
+      +:`ANM_ADDR_W] = {
+        staged[base+`ANM_REG_CMAP_IN_HI][`ANM_ADDR_W-33:0], staged[base+`ANM_REG_CMAP_IN_LO]
+      };
+      job[
+      `ANM_JOB_CM_OUT_LSB(l)
+      +:`ANM_ADDR_W] = {
+        staged[base+`ANM_REG_CMAP_OUT_HI][`ANM_ADDR_W-33:0], staged[base+`ANM_REG_CMAP_OUT_LO]
       };
     end
     return job;
@@ -445,11 +480,13 @@ module tb_anm_regs;
     return s;
   endfunction
 
-  function automatic logic [31:0] err_info_word(input logic [1:0] resp, input logic [1:0] source);
+  // ERR_INFO layout of the register map: VALID in bit 0, RESP in [2:1] and
+  // SOURCE in [6:4], written out here rather than taken from the shared fields
+  function automatic logic [31:0] err_info_word(input logic [1:0] resp, input logic [2:0] source);
     logic [31:0] s = '0;
-    s[`ANM_ERR_VALID]  = 1'b1;
-    s[`ANM_ERR_RESP]   = resp;
-    s[`ANM_ERR_SOURCE] = source;
+    s[0]   = 1'b1;
+    s[2:1] = resp;
+    s[6:4] = source;
     return s;
   endfunction
 
@@ -475,7 +512,7 @@ module tb_anm_regs;
     expect_reg(`ANM_REG_WATCHDOG, 32'h0);
     expect_reg(`ANM_REG_TABLE_ADDR, 32'h0);
     read_reg(`ANM_REG_ID, data);
-    check_eq(data, `ANM_ID_VALUE, "ID value");
+    check_eq(data, ID_VALUE, "ID value");
   endtask
 
   task automatic test_read_write();
@@ -518,20 +555,27 @@ module tb_anm_regs;
         16'h0044,
         16'h0048,
         16'h00FC,
-        16'h0138,
-        16'h013C,
         16'h0158,
         16'h015C,
         16'h0198,
         16'h019C,
         16'h01F8,
-        16'h0200,
+        16'h0240,
+        16'h0244,
+        16'h027C,
+        16'h0280,
+        16'h02FC,
+        16'h0300,
+        16'h0400,
         16'h1000,
         16'hFFFC,
         16'h0002,
         16'h0105,
         16'h0143,
-        16'h0181
+        16'h0181,
+        16'h013A,
+        16'h0201,
+        16'h0236
     };
     foreach (unmapped[i]) begin
       read_error(unmapped[i]);
@@ -557,6 +601,72 @@ module tb_anm_regs;
     // POP on an empty result queue
     write_error(`ANM_REG_CTRL, ctrl_bits(0, 0, 0, 1), 4'hF);
     expect_field(`ANM_REG_STATUS, status_word(0, 0, 0), mask_of(10, 4));
+  endtask
+
+  // Clutter map registers, with the field widths of the register map
+  // written out: CMODE [2:0], CSHIFT [11:8], TC [23:0], HI halves [7:0]
+  task automatic test_clutter_registers();
+    logic [39:0] cin [`ANM_MAX_LOOKS];
+    logic [39:0] cout[`ANM_MAX_LOOKS];
+    $display("clutter map registers");
+    write_reg(16'h0138, 32'hFFFF_FFFF);
+    expect_reg(16'h0138, 32'h0000_0F07);
+    write_reg(16'h013C, 32'hFFFF_FFFF);
+    expect_reg(16'h013C, 32'h00FF_FFFF);
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      logic [15:0] base = 16'h0200 + 16'(16 * l);
+      for (int k = 0; k < 4; k++) begin
+        write_reg(base + 16'(4 * k), 32'hFFFF_FFFF);
+        expect_reg(base + 16'(4 * k), k[0] ? 32'h0000_00FF : 32'hFFFF_FFFF);
+      end
+    end
+
+    // Distinct bases per look, checked in the registers and the job word
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      cin[l]  = {$urandom(), $urandom()};
+      cout[l] = {$urandom(), $urandom()};
+    end
+    write_reg(16'h0138, 32'h0000_0604);
+    write_reg(16'h013C, 32'h0012_3456);
+    staged[`ANM_REG_JOB_CMAP] = 32'h0000_0604;
+    staged[`ANM_REG_JOB_CMAP_TC] = 32'h0012_3456;
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      logic [15:0] base = 16'h0200 + 16'(16 * l);
+      write_reg(base + 16'h0, cin[l][31:0]);
+      write_reg(base + 16'h4, {24'h0, cin[l][39:32]});
+      write_reg(base + 16'h8, cout[l][31:0]);
+      write_reg(base + 16'hC, {24'h0, cout[l][39:32]});
+      staged[base+16'h0] = cin[l][31:0];
+      staged[base+16'h4] = {24'h0, cin[l][39:32]};
+      staged[base+16'h8] = cout[l][31:0];
+      staged[base+16'hC] = {24'h0, cout[l][39:32]};
+    end
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      logic [15:0] base = 16'h0200 + 16'(16 * l);
+      expect_reg(base + 16'h0, cin[l][31:0]);
+      expect_reg(base + 16'h4, {24'h0, cin[l][39:32]});
+      expect_reg(base + 16'h8, cout[l][31:0]);
+      expect_reg(base + 16'hC, {24'h0, cout[l][39:32]});
+    end
+    stage_tag(16'hC3A0);
+    push_job();
+    pulse_start();
+    check(job_cfg === expected_job(), "job_cfg with clutter map fields");
+    check_eq(job_cfg[`ANM_JOB_CM_MODE], 3'd4, "job CMODE");
+    check_eq(job_cfg[`ANM_JOB_CM_SHIFT], 4'd6, "job CSHIFT");
+    check_eq(job_cfg[`ANM_JOB_CM_TC], 24'h12_3456, "job TC");
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      check_eq(job_cfg[`ANM_JOB_CM_IN_LSB(l)+:40], cin[l], $sformatf("job cin of look %0d", l));
+      check_eq(job_cfg[`ANM_JOB_CM_OUT_LSB(l)+:40], cout[l], $sformatf("job cout of look %0d", l));
+    end
+
+    // Staging may change under the running job
+    write_reg(16'h0138, 32'h0);
+    check_eq(job_cfg[`ANM_JOB_CM_MODE], 3'd4, "job CMODE kept while staging changes");
+    staged[`ANM_REG_JOB_CMAP] = 32'h0;
+    pulse_end(`ANM_RES_DONE, '0, 13'd0, 1'b0, 20'd0);
+    write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 0, 1));
+    write_reg(`ANM_REG_IRQ_STATUS, 32'hFFFF_FFFF);
   endtask
 
   task automatic test_job_queue();
@@ -677,7 +787,7 @@ module tb_anm_regs;
           (s == 3) ? `ANM_RES_ABORTED : `ANM_RES_DONE;
       halts = (s < 3);
       errors = (s < 2);
-      cause = (s == 0) ? 12'hA5A : '0;
+      cause = (s == 0) ? 15'h6A5A : '0;
       stage_tag(16'h0E00 + 16'(s));
       push_job();
       push_job();
@@ -687,7 +797,7 @@ module tb_anm_regs;
       settle(2);
       check(job_pending === !halts, $sformatf("job_pending after status %0d", code));
       expect_field(`ANM_REG_STATUS, status_word(1, 1, halts), mask_of(10, 0));
-      expect_reg(`ANM_REG_CFG_ERR, {20'h0, cause});
+      expect_reg(`ANM_REG_CFG_ERR, {17'h0, cause});
       irq_expected = '0;
       irq_expected[`ANM_IRQ_JOB_END] = 1'b1;
       irq_expected[`ANM_IRQ_ERROR] = errors;
@@ -733,6 +843,32 @@ module tb_anm_regs;
     write_reg(`ANM_REG_IRQ_EN, 32'h0);
   endtask
 
+  // One error response on the read or write side, one cycle wide
+  task automatic inject_error(input bit read, input logic [1:0] resp,
+                              input logic [`ANM_ADDR_W-1:0] address,
+                              input logic [`ANM_ERR_SRC_W-1:0] source);
+    @(negedge clk);
+    if (read) begin
+      rd_err_valid  = 1'b1;
+      rd_err_resp   = resp;
+      rd_err_addr   = address;
+      rd_err_source = source;
+    end else begin
+      wr_err_valid  = 1'b1;
+      wr_err_resp   = resp;
+      wr_err_addr   = address;
+      wr_err_source = source;
+    end
+    @(negedge clk);
+    rd_err_valid = 1'b0;
+    wr_err_valid = 1'b0;
+  endtask
+
+  task automatic end_bus_job();
+    pulse_end(`ANM_RES_BUS, '0, 13'd0, 1'b0, 20'd0);
+    write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 1, 1));
+  endtask
+
   task automatic test_error_capture();
     $display("error capture");
     stage_tag(16'h0F01);
@@ -741,24 +877,13 @@ module tb_anm_regs;
     expect_reg(`ANM_REG_ERR_INFO, 32'h0);
 
     // First error wins, a later one is not captured
-    @(negedge clk);
-    wr_err_valid  = 1'b1;
-    wr_err_resp   = `ANM_RESP_SLVERR;
-    wr_err_addr   = 40'hAB_1234_5660;
-    wr_err_source = 1'b1;
-    @(negedge clk);
-    wr_err_valid  = 1'b0;
-    rd_err_valid  = 1'b1;
-    rd_err_resp   = `ANM_RESP_DECERR;
-    rd_err_addr   = 40'h11_2222_3340;
-    rd_err_source = 1'b0;
-    @(negedge clk);
-    rd_err_valid = 1'b0;
-    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_SLVERR, `ANM_ERR_SRC_GATHER));
+    inject_error(1'b0, `ANM_RESP_SLVERR, 40'hAB_1234_5660, 3'd3);
+    inject_error(1'b1, `ANM_RESP_DECERR, 40'h11_2222_3340, 3'd0);
+    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_SLVERR, 3'd3));
     expect_reg(`ANM_REG_ERR_ADDR_LO, 32'h1234_5660);
     expect_reg(`ANM_REG_ERR_ADDR_HI, 32'hAB);
     pulse_end(`ANM_RES_BUS, '0, 13'd0, 1'b0, 20'd0);
-    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_SLVERR, `ANM_ERR_SRC_GATHER));
+    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_SLVERR, 3'd3));
     write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 1, 1));
 
     // The next job start clears the capture; a read and a write error together keep the read
@@ -772,48 +897,80 @@ module tb_anm_regs;
     wr_err_valid  = 1'b1;
     wr_err_resp   = `ANM_RESP_SLVERR;
     wr_err_addr   = 40'h00_0000_1000;
-    wr_err_source = 1'b0;
+    wr_err_source = 3'd2;
     rd_err_valid  = 1'b1;
     rd_err_resp   = `ANM_RESP_DECERR;
     rd_err_addr   = 40'hFE_DCBA_9860;
-    rd_err_source = 1'b1;
+    rd_err_source = 3'd1;
     @(negedge clk);
     wr_err_valid = 1'b0;
     rd_err_valid = 1'b0;
-    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_DECERR, `ANM_ERR_SRC_SNAP));
+    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_DECERR, 3'd1));
     expect_reg(`ANM_REG_ERR_ADDR_LO, 32'hDCBA_9860);
     expect_reg(`ANM_REG_ERR_ADDR_HI, 32'hFE);
-    pulse_end(`ANM_RES_BUS, '0, 13'd0, 1'b0, 20'd0);
-    write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 1, 1));
+    end_bus_job();
 
-    // The remaining two sources
+    // Every other source alone: cube read, map write, clutter read, clutter write
     stage_tag(16'h0F03);
     push_job();
     pulse_start();
-    @(negedge clk);
-    rd_err_valid  = 1'b1;
-    rd_err_resp   = `ANM_RESP_SLVERR;
-    rd_err_addr   = 40'h00_0000_2020;
-    rd_err_source = 1'b0;
-    @(negedge clk);
-    rd_err_valid = 1'b0;
-    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_SLVERR, `ANM_ERR_SRC_CUBE));
-    pulse_end(`ANM_RES_BUS, '0, 13'd0, 1'b0, 20'd0);
-    write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 1, 1));
+    inject_error(1'b1, `ANM_RESP_SLVERR, 40'h00_0000_2020, 3'd0);
+    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_SLVERR, 3'd0));
+    end_bus_job();
     stage_tag(16'h0F04);
+    push_job();
+    pulse_start();
+    inject_error(1'b0, `ANM_RESP_DECERR, 40'h00_0000_3040, 3'd2);
+    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_DECERR, 3'd2));
+    expect_reg(`ANM_REG_ERR_ADDR_LO, 32'h3040);
+    end_bus_job();
+    stage_tag(16'h0F05);
+    push_job();
+    pulse_start();
+    inject_error(1'b1, `ANM_RESP_EXOKAY, 40'h7F_8000_1FE0, 3'd4);
+    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_EXOKAY, 3'd4));
+    expect_reg(`ANM_REG_ERR_ADDR_LO, 32'h8000_1FE0);
+    expect_reg(`ANM_REG_ERR_ADDR_HI, 32'h7F);
+    end_bus_job();
+    stage_tag(16'h0F06);
+    push_job();
+    pulse_start();
+    inject_error(1'b0, `ANM_RESP_SLVERR, 40'h80_0000_0E00, 3'd5);
+    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_SLVERR, 3'd5));
+    expect_reg(`ANM_REG_ERR_ADDR_LO, 32'h0000_0E00);
+    expect_reg(`ANM_REG_ERR_ADDR_HI, 32'h80);
+    end_bus_job();
+
+    // Clutter read and clutter write in one cycle keep the read, and a
+    // clutter write error after a captured one changes nothing
+    stage_tag(16'h0F07);
     push_job();
     pulse_start();
     @(negedge clk);
     wr_err_valid  = 1'b1;
     wr_err_resp   = `ANM_RESP_DECERR;
-    wr_err_addr   = 40'h00_0000_3040;
-    wr_err_source = 1'b0;
+    wr_err_addr   = 40'h01_0000_0040;
+    wr_err_source = 3'd5;
+    rd_err_valid  = 1'b1;
+    rd_err_resp   = `ANM_RESP_SLVERR;
+    rd_err_addr   = 40'h02_0000_0060;
+    rd_err_source = 3'd4;
     @(negedge clk);
     wr_err_valid = 1'b0;
-    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_DECERR, `ANM_ERR_SRC_MAP));
-    expect_reg(`ANM_REG_ERR_ADDR_LO, 32'h3040);
-    pulse_end(`ANM_RES_BUS, '0, 13'd0, 1'b0, 20'd0);
-    write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 1, 1));
+    rd_err_valid = 1'b0;
+    inject_error(1'b0, `ANM_RESP_DECERR, 40'h03_0000_0080, 3'd5);
+    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_SLVERR, 3'd4));
+    expect_reg(`ANM_REG_ERR_ADDR_LO, 32'h0000_0060);
+    expect_reg(`ANM_REG_ERR_ADDR_HI, 32'h02);
+    end_bus_job();
+
+    // A snapshot read error (source 1) after a job whose capture had bit 2 set
+    stage_tag(16'h0F08);
+    push_job();
+    pulse_start();
+    inject_error(1'b1, `ANM_RESP_DECERR, 40'h00_0000_4000, 3'd1);
+    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_DECERR, 3'd1));
+    end_bus_job();
     expect_field(`ANM_REG_STATUS, status_word(0, 0, 0), mask_of(10, 0));
     write_reg(`ANM_REG_IRQ_STATUS, 32'hFFFF_FFFF);
   endtask
@@ -1032,7 +1189,7 @@ module tb_anm_regs;
     penable = 1'b1;
     #1;
     check(pready === 1'b1, "no wait state right after reset");
-    check_eq(prdata, `ANM_ID_VALUE, "ID read right after reset");
+    check_eq(prdata, ID_VALUE, "ID read right after reset");
     check(pslverr === 1'b0, "no error right after reset");
     @(posedge clk);
     #1;
@@ -1080,6 +1237,7 @@ module tb_anm_regs;
     test_read_write();
     test_slave_errors();
     test_job_queue();
+    test_clutter_registers();
     test_result_queue();
     test_halt_and_irq();
     test_error_capture();
