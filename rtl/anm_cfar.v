@@ -2,7 +2,9 @@
 //
 // The block integrates the channel power of up to four looks of a radar cube,
 // runs a two-dimensional CFAR over a sliding band of power rows and writes maps,
-// detection records and channel snapshots. This level only wires the units.
+// detection records and channel snapshots. With the clutter map on, each cell
+// is also tested against its own average over earlier frames, which is updated
+// in memory. This level only wires the units.
 
 `include "anm_defs.vh"
 
@@ -78,6 +80,7 @@ module anm_cfar #(
   wire                                     abort_req;
   wire                                     job_start;
   wire                                     job_clear;
+  wire                                     job_run;
   wire                                     unwind;
   wire                                     job_end;
   wire [                   `ANM_RES_W-1:0] end_status;
@@ -123,18 +126,24 @@ module anm_cfar #(
   wire                                     snap_ready;
   wire [                  `ANM_DATA_W-1:0] snap_data;
   wire                                     snap_last;
+  wire                                     rd2_cmd_valid;
+  wire                                     rd2_cmd_ready;
+  wire [                  `ANM_ADDR_W-1:0] rd2_cmd_addr;
+  wire [                 `ANM_BEATS_W-1:0] rd2_cmd_beats;
+  wire                                     cmrd_valid;
+  wire [                  `ANM_DATA_W-1:0] cmrd_data;
 
   // AXI status
   wire                                     rd_err_valid;
   wire [                              1:0] rd_err_resp;
   wire [                  `ANM_ADDR_W-1:0] rd_err_addr;
-  wire                                     rd_err_source;
+  wire [               `ANM_ERR_SRC_W-1:0] rd_err_source;
   wire [                  `ANM_OUTS_W-1:0] rd_outstanding;
   wire                                     rd_idle;
   wire                                     wr_err_valid;
   wire [                              1:0] wr_err_resp;
   wire [                  `ANM_ADDR_W-1:0] wr_err_addr;
-  wire                                     wr_err_source;
+  wire [               `ANM_ERR_SRC_W-1:0] wr_err_source;
   wire [                  `ANM_OUTS_W-1:0] wr_outstanding;
   wire                                     wr_idle;
 
@@ -172,6 +181,8 @@ module anm_cfar #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                                     rb_idle;
   wire                                     det_room;
+  wire                                     cm_room;
+  wire                                     cm_step;
 
   // Window sums
   wire                                     ws_valid;
@@ -185,6 +196,20 @@ module anm_cfar #(
   wire [                 `ANM_FUSED_W-1:0] ws_fp_next;
   wire                                     ws_fp_valid;
   wire [`ANM_MAX_LOOKS*`ANM_OS_LOOK_W-1:0] os_look;
+
+  // Clutter map
+  wire [               `ANM_MAX_LOOKS-1:0] cm_look_pass;
+  wire                                     cm_pool_pass;
+  wire                                     cw_req_valid;
+  wire                                     cw_req_ready;
+  wire [                  `ANM_ADDR_W-1:0] cw_req_addr;
+  wire [                 `ANM_BEATS_W-1:0] cw_req_beats;
+  wire [              `ANM_CM_WORDS_W-1:0] cw_req_last_words;
+  wire                                     cw_data_valid;
+  wire                                     cw_data_ready;
+  wire [                  `ANM_DATA_W-1:0] cw_data;
+  wire                                     cw_ack;
+  wire                                     cm_idle;
 
   // Decisions
   wire                                     dc_valid;
@@ -289,6 +314,7 @@ module anm_cfar #(
       .abort_req      (abort_req),
       .job_start      (job_start),
       .job_clear      (job_clear),
+      .job_run        (job_run),
       .unwind         (unwind),
       .job_end        (job_end),
       .end_status     (end_status),
@@ -321,7 +347,8 @@ module anm_cfar #(
       .wr_idle        (wr_idle),
       .int_idle       (int_idle),
       .rb_idle        (rb_idle),
-      .gth_idle       (gth_idle)
+      .gth_idle       (gth_idle),
+      .cm_idle        (cm_idle)
   );
 
   anm_axi_rd u_axi_rd (
@@ -338,6 +365,10 @@ module anm_cfar #(
       .rd1_cmd_ready(rd1_cmd_ready),
       .rd1_cmd_addr (rd1_cmd_addr),
       .rd1_cmd_beats(rd1_cmd_beats),
+      .rd2_cmd_valid(rd2_cmd_valid),
+      .rd2_cmd_ready(rd2_cmd_ready),
+      .rd2_cmd_addr (rd2_cmd_addr),
+      .rd2_cmd_beats(rd2_cmd_beats),
       .cube_valid   (cube_valid),
       .cube_ready   (cube_ready),
       .cube_data    (cube_data),
@@ -352,6 +383,8 @@ module anm_cfar #(
       .snap_ready   (snap_ready),
       .snap_data    (snap_data),
       .snap_last    (snap_last),
+      .cmrd_valid   (cmrd_valid),
+      .cmrd_data    (cmrd_data),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid   (m_axi_arid),
@@ -417,6 +450,8 @@ module anm_cfar #(
       .mapbk_tag    (mapbk_tag),
       .mapbk_last   (mapbk_last),
       .det_room     (det_room),
+      .cm_room      (cm_room),
+      .cm_step      (cm_step),
       .sc_valid     (sc_valid),
       .sc_first     (sc_first),
       .sc_last      (sc_last),
@@ -504,6 +539,8 @@ module anm_cfar #(
       .ws_fp_next   (ws_fp_next),
       .ws_fp_valid  (ws_fp_valid),
       .os_look      (os_look),
+      .cm_look_pass (cm_look_pass),
+      .cm_pool_pass (cm_pool_pass),
       .dc_valid     (dc_valid),
       .dc_row       (dc_row),
       .dc_col       (dc_col),
@@ -520,6 +557,44 @@ module anm_cfar #(
       .dc_snr_n     (dc_snr_n),
       .dc_snr_z     (dc_snr_z),
       .dc_snr_l     (dc_snr_l)
+  );
+
+  anm_cmap #(
+      .MAX_RANGE  (MAX_RANGE),
+      .MAX_DOPPLER(MAX_DOPPLER)
+  ) u_cmap (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_cfg          (job_cfg),
+      .job_clear        (job_clear),
+      .job_run          (job_run),
+      .unwind           (unwind),
+      .rd_cmd_valid     (rd2_cmd_valid),
+      .rd_cmd_ready     (rd2_cmd_ready),
+      .rd_cmd_addr      (rd2_cmd_addr),
+      .rd_cmd_beats     (rd2_cmd_beats),
+      .rd_valid         (cmrd_valid),
+      .rd_data          (cmrd_data),
+      .cm_room          (cm_room),
+      .cm_step          (cm_step),
+      .ws_valid         (ws_valid),
+      .ws_row           (ws_row),
+      .ws_col           (ws_col),
+      .ws_row_last      (ws_row_last),
+      .ws_frame_last    (ws_frame_last),
+      .ws_look          (ws_look),
+      .cm_look_pass     (cm_look_pass),
+      .cm_pool_pass     (cm_pool_pass),
+      .wr_req_valid     (cw_req_valid),
+      .wr_req_ready     (cw_req_ready),
+      .wr_req_addr      (cw_req_addr),
+      .wr_req_beats     (cw_req_beats),
+      .wr_req_last_words(cw_req_last_words),
+      .wr_data_valid    (cw_data_valid),
+      .wr_data_ready    (cw_data_ready),
+      .wr_data          (cw_data),
+      .wr_ack           (cw_ack),
+      .idle             (cm_idle)
   );
 
   anm_peak u_peak (
@@ -601,49 +676,58 @@ module anm_cfar #(
   );
 
   anm_axi_wr u_axi_wr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_cfg      (job_cfg),
-      .job_clear    (job_clear),
-      .unwind       (unwind),
-      .map_valid    (int_mw_valid),
-      .map_ready    (int_mw_ready),
-      .map_word     (int_word),
-      .map_look     (int_look),
-      .map_row_end  (int_row_end),
-      .map_row_ack  (map_row_ack),
-      .gw_req_valid (gw_req_valid),
-      .gw_req_ready (gw_req_ready),
-      .gw_req_addr  (gw_req_addr),
-      .gw_req_beats (gw_req_beats),
-      .gw_data_valid(gw_data_valid),
-      .gw_data_ready(gw_data_ready),
-      .gw_data      (gw_data),
-      .gw_ack       (gw_ack),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .err_valid    (wr_err_valid),
-      .err_resp     (wr_err_resp),
-      .err_addr     (wr_err_addr),
-      .err_source   (wr_err_source),
-      .outstanding  (wr_outstanding),
-      .idle         (wr_idle)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_cfg          (job_cfg),
+      .job_clear        (job_clear),
+      .unwind           (unwind),
+      .map_valid        (int_mw_valid),
+      .map_ready        (int_mw_ready),
+      .map_word         (int_word),
+      .map_look         (int_look),
+      .map_row_end      (int_row_end),
+      .map_row_ack      (map_row_ack),
+      .gw_req_valid     (gw_req_valid),
+      .gw_req_ready     (gw_req_ready),
+      .gw_req_addr      (gw_req_addr),
+      .gw_req_beats     (gw_req_beats),
+      .gw_data_valid    (gw_data_valid),
+      .gw_data_ready    (gw_data_ready),
+      .gw_data          (gw_data),
+      .gw_ack           (gw_ack),
+      .cw_req_valid     (cw_req_valid),
+      .cw_req_ready     (cw_req_ready),
+      .cw_req_addr      (cw_req_addr),
+      .cw_req_beats     (cw_req_beats),
+      .cw_req_last_words(cw_req_last_words),
+      .cw_data_valid    (cw_data_valid),
+      .cw_data_ready    (cw_data_ready),
+      .cw_data          (cw_data),
+      .cw_ack           (cw_ack),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .err_valid        (wr_err_valid),
+      .err_resp         (wr_err_resp),
+      .err_addr         (wr_err_addr),
+      .err_source       (wr_err_source),
+      .outstanding      (wr_outstanding),
+      .idle             (wr_idle)
   );
 
 endmodule

@@ -11,7 +11,8 @@ from pathlib import Path
 from summarize import read_known_issues
 
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)\s*$")
-COVER_FILE = "rtl/checkers/anm_cover_chk.sv"
+# Checkers whose cover points are the test plan's
+COVER_FILES = ("rtl/checkers/anm_cover_chk.sv", "rtl/checkers/anm_cmap_chk.sv")
 BRANCH_KINDS = {"if", "else", "cond_then", "cond_else"}
 
 
@@ -268,12 +269,12 @@ def main() -> int:
     # Cover points
     covers = sorted(
         (key, entry) for key, entry in points.items()
-        if key[0] == COVER_FILE and key[3] in ("user", "covergroup"))
+        if key[0] in COVER_FILES and key[3] in ("user", "covergroup"))
     unhit = [key for key, entry in covers if entry["count"] == 0]
     out.append("")
     out.append(f"Cover points: {len(covers) - len(unhit)} of {len(covers)} hit")
     if not covers:
-        problems.append(f"no cover points of {COVER_FILE} in the data")
+        problems.append(f"no cover points of {' or '.join(COVER_FILES)} in the data")
     for key, entry in covers:
         note = ""
         if key[4] in issues:

@@ -13,12 +13,12 @@ module anm_cover_chk (
     input logic                     overflow,
 
     // Error responses
-    input logic       rd_err_valid,
-    input logic [1:0] rd_err_resp,
-    input logic       rd_err_source,
-    input logic       wr_err_valid,
-    input logic [1:0] wr_err_resp,
-    input logic       wr_err_source,
+    input logic                      rd_err_valid,
+    input logic [                1:0] rd_err_resp,
+    input logic [`ANM_ERR_SRC_W-1:0] rd_err_source,
+    input logic                      wr_err_valid,
+    input logic [                1:0] wr_err_resp,
+    input logic [`ANM_ERR_SRC_W-1:0] wr_err_source,
 
     // Job queue
     input logic apb_done,
@@ -106,12 +106,20 @@ module anm_cover_chk (
   cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_ALIGN]);
   c_cfg_stride :
   cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_STRIDE]);
+  c_cfg_cmode :
+  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_CMODE]);
+  c_cfg_cshift :
+  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_CSHIFT]);
+  c_cfg_calign :
+  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_CALIGN]);
 
   // Error responses by source
-  wire rd_cube = rd_err_valid && !rd_err_source;
-  wire rd_snap = rd_err_valid && rd_err_source;
-  wire wr_map = wr_err_valid && !wr_err_source;
-  wire wr_gather = wr_err_valid && wr_err_source;
+  wire rd_cube = rd_err_valid && (rd_err_source == `ANM_ERR_SRC_CUBE);
+  wire rd_snap = rd_err_valid && (rd_err_source == `ANM_ERR_SRC_SNAP);
+  wire rd_cmap = rd_err_valid && (rd_err_source == `ANM_ERR_SRC_CM_RD);
+  wire wr_map = wr_err_valid && (wr_err_source == `ANM_ERR_SRC_MAP);
+  wire wr_gather = wr_err_valid && (wr_err_source == `ANM_ERR_SRC_GATHER);
+  wire wr_cmap = wr_err_valid && (wr_err_source == `ANM_ERR_SRC_CM_WR);
 
   c_err_cube_slverr :
   cover property (@(posedge clk) disable iff (!rst_n) rd_cube && (rd_err_resp == `ANM_RESP_SLVERR));
@@ -131,6 +139,34 @@ module anm_cover_chk (
   c_err_gather_decerr :
   cover property (@(posedge clk) disable iff (!rst_n)
       wr_gather && (wr_err_resp == `ANM_RESP_DECERR));
+  c_err_cmap_rd_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_cmap && (rd_err_resp == `ANM_RESP_SLVERR));
+  c_err_cmap_rd_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_cmap && (rd_err_resp == `ANM_RESP_DECERR));
+  c_err_cmap_wr_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_cmap && (wr_err_resp == `ANM_RESP_SLVERR));
+  c_err_cmap_wr_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_cmap && (wr_err_resp == `ANM_RESP_DECERR));
+
+  // Clutter map modes over jobs that complete
+  wire [`ANM_CM_MODE_W-1:0] job_cmode = job_cfg[`ANM_JOB_CM_MODE];
+
+  c_cm_done_off :
+  cover property (@(posedge clk) disable iff (!rst_n) done && (job_cmode == `ANM_CM_OFF));
+  c_cm_done_init :
+  cover property (@(posedge clk) disable iff (!rst_n) done && (job_cmode == `ANM_CM_INIT));
+  c_cm_done_learn :
+  cover property (@(posedge clk) disable iff (!rst_n) done && (job_cmode == `ANM_CM_LEARN));
+  c_cm_done_detect :
+  cover property (@(posedge clk) disable iff (!rst_n) done && (job_cmode == `ANM_CM_DETECT));
+  c_cm_done_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) done && (job_cmode == `ANM_CM_ALONE));
+  c_cm_done_detect_pooled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done && (job_cmode == `ANM_CM_DETECT) && job_cfg[`ANM_JOB_POOLED]);
+  c_cm_done_alone_pooled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done && (job_cmode == `ANM_CM_ALONE) && job_cfg[`ANM_JOB_POOLED]);
 
   // Cap and job queue
   c_cap_reached :
