@@ -119,10 +119,10 @@ module anm_regs (
   reg [`ANM_JOB_W-1:0] staging_reg;
   reg [`ANM_JOB_W-1:0] staging_next;
   reg [`ANM_JOB_W-1:0] job_cfg_reg;
-  // The queue keeps the clutter map fields in an array of their own. Each
-  // array then stays within the 4,096 bits that the RAM wrappers keep in
-  // flops, where one array of four job words would take 22 register file
-  // macros for 5,428 bits.
+  // The clutter map fields are queued in an array of their own. Synthesis
+  // refuses a flop array of more than 4,096 bits outside the RAM wrappers,
+  // and four job words are 5,428 bits. Behind the wrapper they would take 22
+  // register file macros.
   reg [CM_FIELDS_LSB-1:0] jobq_mem[0:QUEUE_DEPTH-1];
   reg [CM_FIELDS_W-1:0] jobq_cm_mem[0:QUEUE_DEPTH-1];
   reg [QPTR_W-1:0] jobq_wr_ptr_reg;

@@ -14,10 +14,10 @@ module anm_cover_chk (
 
     // Error responses
     input logic                      rd_err_valid,
-    input logic [                1:0] rd_err_resp,
+    input logic [               1:0] rd_err_resp,
     input logic [`ANM_ERR_SRC_W-1:0] rd_err_source,
     input logic                      wr_err_valid,
-    input logic [                1:0] wr_err_resp,
+    input logic [               1:0] wr_err_resp,
     input logic [`ANM_ERR_SRC_W-1:0] wr_err_source,
 
     // Job queue
@@ -26,16 +26,16 @@ module anm_cover_chk (
     input logic push_refused,
 
     // Local-maximum filter, stage 0 and stage 1 of the peak unit
-    input logic                     first_row,
-    input logic                     last_row,
-    input logic                     single_row,
-    input logic                     filter,
-    input logic                     s1_valid,
-    input logic                     s1_fused,
-    input logic                     s1_inner,
-    input logic                     s1_report,
-    input logic [              7:0] s1_present,
-    input logic [              7:0] s1_tie_wins,
+    input logic                    first_row,
+    input logic                    last_row,
+    input logic                    single_row,
+    input logic                    filter,
+    input logic                    s1_valid,
+    input logic                    s1_fused,
+    input logic                    s1_inner,
+    input logic                    s1_report,
+    input logic [             7:0] s1_present,
+    input logic [             7:0] s1_tie_wins,
     input logic [`ANM_FUSED_W-1:0] s1_centre,
     input logic [`ANM_FUSED_W-1:0] s1_up_left,
     input logic [`ANM_FUSED_W-1:0] s1_up,
@@ -63,17 +63,19 @@ module anm_cover_chk (
   localparam logic [7:0] ROW_ABOVE = 8'b0000_0111;
   localparam logic [7:0] ROW_BELOW = 8'b1110_0000;
 
-  wire [ `ANM_EST_W-1:0] job_est = job_cfg[`ANM_JOB_EST];
-  wire [            2:0] job_looks = job_cfg[`ANM_JOB_LOOKS];
-  wire                   job_pooled = job_cfg[`ANM_JOB_POOLED];
+  wire [   `ANM_EST_W-1:0] job_est = job_cfg[`ANM_JOB_EST];
+  wire [              2:0] job_looks = job_cfg[`ANM_JOB_LOOKS];
+  wire                     job_pooled = job_cfg[`ANM_JOB_POOLED];
   wire [`ANM_RECCNT_W-1:0] job_cap = job_cfg[`ANM_JOB_CAP];
-  wire two_rows = (job_cfg[`ANM_JOB_DOPPLER] == 'd2);
-  wire done = job_end && (end_status == `ANM_RES_DONE);
-  wire config_end = job_end && (end_status == `ANM_RES_CONFIG);
+  wire                     two_rows = (job_cfg[`ANM_JOB_DOPPLER] == 'd2);
+  wire                     done = job_end && (end_status == `ANM_RES_DONE);
+  wire                     config_end = job_end && (end_status == `ANM_RES_CONFIG);
 
   // End status
-  c_end_done : cover property (@(posedge clk) disable iff (!rst_n) done);
-  c_end_config : cover property (@(posedge clk) disable iff (!rst_n) config_end);
+  c_end_done :
+  cover property (@(posedge clk) disable iff (!rst_n) done);
+  c_end_config :
+  cover property (@(posedge clk) disable iff (!rst_n) config_end);
   c_end_bus :
   cover property (@(posedge clk) disable iff (!rst_n) job_end && (end_status == `ANM_RES_BUS));
   c_end_timeout :
@@ -172,9 +174,12 @@ module anm_cover_chk (
   c_cap_reached :
   cover property (@(posedge clk) disable iff (!rst_n)
       done && !overflow && (record_count == job_cap));
-  c_cap_exceeded : cover property (@(posedge clk) disable iff (!rst_n) done && overflow);
-  c_jobq_full : cover property (@(posedge clk) disable iff (!rst_n) jobq_full);
-  c_push_refused : cover property (@(posedge clk) disable iff (!rst_n) apb_done && push_refused);
+  c_cap_exceeded :
+  cover property (@(posedge clk) disable iff (!rst_n) done && overflow);
+  c_jobq_full :
+  cover property (@(posedge clk) disable iff (!rst_n) jobq_full);
+  c_push_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_done && push_refused);
 
   // Scan order of each neighbour, aligned with the peak unit's stage 1
   logic [7:0] earlier;
@@ -227,24 +232,31 @@ module anm_cover_chk (
   wire kept = s1_valid && s1_report;
 
   // Local-maximum filter outcomes
-  c_lm_greater_dropped : cover property (@(posedge clk) disable iff (!rst_n)
-      filtered && (greater != '0) && !s1_report);
-  c_lm_tie_earlier_declared_dropped : cover property (@(posedge clk) disable iff (!rst_n)
+  c_lm_greater_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) filtered && (greater != '0) && !s1_report);
+  c_lm_tie_earlier_declared_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
       filtered && ((equal & s1_tie_wins) != '0) && (greater == '0) && !s1_report);
-  c_lm_tie_earlier_undeclared_kept : cover property (@(posedge clk) disable iff (!rst_n)
+  c_lm_tie_earlier_undeclared_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
       filtered && kept && ((equal & earlier_reg & ~s1_tie_wins) != '0));
-  c_lm_tie_later_kept : cover property (@(posedge clk) disable iff (!rst_n)
+  c_lm_tie_later_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
       filtered && kept && ((equal & ~earlier_reg) != '0));
-  c_lm_tie_wrap_row_kept : cover property (@(posedge clk) disable iff (!rst_n)
+  c_lm_tie_wrap_row_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
       filtered && kept && first_row_reg && ((equal & ROW_ABOVE) != '0));
-  c_lm_tie_wrap_row_dropped : cover property (@(posedge clk) disable iff (!rst_n)
+  c_lm_tie_wrap_row_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
       filtered && last_row_reg && ((equal & s1_tie_wins & ROW_BELOW) != '0) && (greater == '0) &&
       !s1_report);
-  c_lm_single_row_tie : cover property (@(posedge clk) disable iff (!rst_n)
-      filtered && single_row && (equal != '0));
-  c_lm_two_row_tie : cover property (@(posedge clk) disable iff (!rst_n)
+  c_lm_single_row_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) filtered && single_row && (equal != '0));
+  c_lm_two_row_tie :
+  cover property (@(posedge clk) disable iff (!rst_n)
       filtered && two_rows && ((equal & (ROW_ABOVE | ROW_BELOW)) != '0));
-  c_lm_off_greater_kept : cover property (@(posedge clk) disable iff (!rst_n)
+  c_lm_off_greater_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
       declared && !filter && kept && (greater != '0));
 
   // Interpolation of reported cells, taken or skipped in each axis
@@ -253,27 +265,30 @@ module anm_cover_chk (
   wire doppler_peak = (s1_centre >= s1_up) && (s1_centre >= s1_down);
   wire doppler_curved = ({1'b0, s1_centre, 1'b0} > ({2'b00, s1_up} + {2'b00, s1_down}));
 
-  c_roff_taken : cover property (@(posedge clk) disable iff (!rst_n)
+  c_roff_taken :
+  cover property (@(posedge clk) disable iff (!rst_n)
       kept && s1_inner && range_peak && range_curved);
-  c_roff_skipped_edge : cover property (@(posedge clk) disable iff (!rst_n) kept && !s1_inner);
-  c_roff_skipped_not_peak : cover property (@(posedge clk) disable iff (!rst_n)
-      kept && s1_inner && !range_peak);
-  c_roff_skipped_flat : cover property (@(posedge clk) disable iff (!rst_n)
+  c_roff_skipped_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) kept && !s1_inner);
+  c_roff_skipped_not_peak :
+  cover property (@(posedge clk) disable iff (!rst_n) kept && s1_inner && !range_peak);
+  c_roff_skipped_flat :
+  cover property (@(posedge clk) disable iff (!rst_n)
       kept && s1_inner && range_peak && !range_curved);
-  c_doff_taken : cover property (@(posedge clk) disable iff (!rst_n)
-      kept && doppler_peak && doppler_curved);
-  c_doff_skipped_not_peak : cover property (@(posedge clk) disable iff (!rst_n)
-      kept && !doppler_peak);
-  c_doff_skipped_flat : cover property (@(posedge clk) disable iff (!rst_n)
-      kept && doppler_peak && !doppler_curved);
+  c_doff_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) kept && doppler_peak && doppler_curved);
+  c_doff_skipped_not_peak :
+  cover property (@(posedge clk) disable iff (!rst_n) kept && !doppler_peak);
+  c_doff_skipped_flat :
+  cover property (@(posedge clk) disable iff (!rst_n) kept && doppler_peak && !doppler_curved);
 
   // Zero noise and zero CUT
-  c_snr_noise_zero : cover property (@(posedge clk) disable iff (!rst_n)
-      pk_valid && pk_noise_zero && !pk_cut_zero);
-  c_snr_cut_zero : cover property (@(posedge clk) disable iff (!rst_n)
-      pk_valid && pk_cut_zero && !pk_noise_zero);
-  c_snr_both_zero : cover property (@(posedge clk) disable iff (!rst_n)
-      pk_valid && pk_cut_zero && pk_noise_zero);
+  c_snr_noise_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_noise_zero && !pk_cut_zero);
+  c_snr_cut_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_cut_zero && !pk_noise_zero);
+  c_snr_both_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_cut_zero && pk_noise_zero);
 
   // Estimator by looks by fusion rule, over jobs that complete
   covergroup cg_job @(posedge clk iff (rst_n && done));
@@ -287,15 +302,9 @@ module anm_cover_chk (
       bins cmld = {`ANM_EST_CMLD};
     }
     cp_looks: coverpoint job_looks {
-      bins one = {3'd1};
-      bins two = {3'd2};
-      bins three = {3'd3};
-      bins four = {3'd4};
+      bins one = {3'd1}; bins two = {3'd2}; bins three = {3'd3}; bins four = {3'd4};
     }
-    cp_fusion: coverpoint job_pooled {
-      bins k_of_l = {1'b0};
-      bins pooled = {1'b1};
-    }
+    cp_fusion: coverpoint job_pooled {bins k_of_l = {1'b0}; bins pooled = {1'b1};}
     x_est_looks_fusion: cross cp_est, cp_looks, cp_fusion;
   endgroup
 
