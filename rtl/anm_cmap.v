@@ -2,7 +2,7 @@
 //
 // The scan may issue a step whose CUT is in the map only when every look has
 // an unclaimed clutter word and the write staging has room for the cell, and
-// cm_room says so from registers alone. Sixteen cycles after its step the cell
+// cm_room says so from registers alone. Eighteen cycles after its step the cell
 // arrives from winsum, reads its words from the look FIFOs, and goes through
 // the clutter tests (results to decide at a fixed latency) and the update,
 // whose words are staged and written back chunk by chunk.

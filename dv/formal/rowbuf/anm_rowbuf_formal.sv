@@ -23,6 +23,7 @@ module anm_rowbuf_formal #(
     input logic fill_valid_in,
     input logic mapbk_valid_in,
     input logic det_room_in,
+    input logic cm_room_in,
 
     // Job fields, used at job_clear only
     input logic [2:0] looks_in,
@@ -143,6 +144,8 @@ module anm_rowbuf_formal #(
       .mapbk_tag    ('0),
       .mapbk_last   (1'b0),
       .det_room     (det_room_in),
+      .cm_room      (cm_room_in),
+      .cm_step      (),
       .sc_valid     (),
       .sc_first     (),
       .sc_last      (),
@@ -382,7 +385,7 @@ module anm_rowbuf_formal #(
   // ready, which keeps the search short
   always_comb begin
     if (REACH != 0) begin
-      assume (det_room_in && fill_valid_in && mapbk_valid_in && !unwind_in);
+      assume (det_room_in && cm_room_in && fill_valid_in && mapbk_valid_in && !unwind_in);
       assume (looks_in == 3'd1 && range_in == 10'd3 && doppler_in == 9'd7);
       assume (tr_in == 6'd1 && gr_in == 3'd0 && td_in == 4'd2 && gd_in == 2'd1);
     end

@@ -1,7 +1,7 @@
 # Row buffer slot ownership at 8 slots with any legal job of 1 to 4 looks,
 # R up to 16, D up to 12, Tr up to 4, Gr up to 2 and W = max(Td+Gd, 1) up
 # to 3, cleared and restarted at any time, unwinding at any time, and free
-# det_room and source handshakes. prove: k-induction of depth 4, unbounded.
+# det_room, cm_room and source handshakes. prove: k-induction of depth 4, unbounded.
 # The reach tasks fix a job of W = 3, D = 7, R = 3 and one look and expect
 # their goal to fail within 100 cycles: the frame reuses slots and ends with
 # all slots free, and the same after a job cleared mid-frame.

@@ -131,7 +131,8 @@ module tb_anm_cmap;
   end
 
   // Scan model: a step whose CUT is in the map issues only with cm_room, and
-  // its cell arrives 16 cycles later. Pass bits are checked 12 cycles after that.
+  // its cell arrives 18 cycles later, after the two stages of the row buffer
+  // read. Pass bits are checked 12 cycles after that.
   typedef struct { longint due; int d; int r; } cell_t;
   cell_t cells[$];
   typedef struct { longint due; logic [3:0] look; bit pool; int d; int r; } pass_t;
@@ -155,7 +156,7 @@ module tb_anm_cmap;
     if (scanning && steps_left > 0 && !unwind && $urandom_range(99, 0) < throttle) begin
       if (!cm_room) room_low++;
       else begin
-        cell_t c; c.due = cyc + `ANM_CELL_LATENCY; c.d = step_d; c.r = step_r;
+        cell_t c; c.due = cyc + `ANM_CELL_LATENCY + 2; c.d = step_d; c.r = step_r;
         cm_step <= 1;
         for (int l = 0; l < 4; l++) cut_of[l][step_d][step_r] = pick_cut(ref_c[l][step_d][step_r]);
         cells.push_back(c);
