@@ -18,16 +18,18 @@ Units
 
 ::
 
-        APB                                               AXI read           AXI write
-         |                                                  |   ^                ^
-       regs <--> ctl ------- fill and read-back runs ----> axi_rd              axi_wr
-                                                          ID0 |  ID1             ^   ^
-                                                              |    \__ gather __/    |
-                             map read-back beats              |          ^           |
-                  rowbuf <------------------------------------+          |       map words
-                    ^   \                                     v          |           |
-                    |    scan columns -> winsum -> decide -> peak -------+           |
-                    |               \---> os -----/                                  |
+        APB                                               AXI read             AXI write
+         |                                                  |   ^                  ^
+       regs <--> ctl ------- fill and read-back runs ----> axi_rd                axi_wr
+                                                       ID0 |  ID1 \ ID2        ^  ^  ^
+                                                           |   |   \           |  |  |
+                                                           |   |    cmap ------+  |  |
+                                                           |   |     ^  |         |  |
+                             map read-back beats           |    \____|__|_ gather _/  |
+                  rowbuf <---------------------------------+         |  |     ^       |
+                    ^   \  cm_room/cm_step                  |         |  v     |   map words
+                    |    scan columns -> winsum -----------+---------+-> decide -> peak
+                    |               \---> os ------------------------------/          |
                     +------------------------------ integ <-- cube beats (ID0) ------+
 
 =========  ======================================================================
@@ -39,12 +41,13 @@ regs       APB slave, registers, job staging and the four-deep job queue, the
 ctl        Job sequencer: config check, table copy, k' table, fill order and
            run addresses, read-back gating, completion, abort, unwinding and
            the watchdog
-axi_rd     AR and R for two clients. Cuts runs into bursts, keeps at most 16
-           in flight, reserves buffer space before issue, returns data in order
-           per client and captures error responses
-axi_wr     AW, W and B for the map writer and gather. Packs map words into
-           beats, cuts runs into bursts, issues a burst only once all its data
-           is buffered, acknowledges requests in order
+axi_rd     AR and R for three clients. Cuts runs into bursts, keeps at most 16
+           in flight over the three IDs, grants AR round robin, reserves buffer
+           space before issue, returns data in order per client and captures
+           error responses
+axi_wr     AW, W and B for the map writer, gather and the clutter map. Packs
+           map words into beats, cuts runs into bursts, issues a burst only once
+           all its data is buffered, acknowledges requests in order
 integ      Eight square-law lanes and a 39-bit accumulator per cell, channel
            mask, shift with round half to even, saturation count
 rowbuf     24 row slots of 512 cells for four looks, filled from integ or from
@@ -59,6 +62,8 @@ decide     The seven estimators, the pipelined multiply-compare per look, and
 peak       Local-maximum filter, parabolic offsets and the log2-based SNR
 gather     Detection queue, cap, snapshot fetch and write, record write, and
            the record count on write completion
+cmap       Clutter map prefetch into one FIFO per look, the per-look and pooled
+           clutter tests, the map update and the clutter row writes
 =========  ======================================================================
 
 RAMs and FIFOs sit behind our wrappers (``anm_ram_sp``, ``anm_ram_1r1w``,
@@ -107,7 +112,9 @@ of 24R beats, otherwise each cell is its own 24-beat run. axi_rd cuts a run at
 4 KB boundaries and issues a piece of up to 24 beats as one burst, so a cell
 that does not cross 4 KB costs one burst rather than two. Longer pieces go out
 as 16-beat bursts. Snapshots use ARID 1 and their own buffer pool so that they
-never queue behind cube data. All writes use one AWID, so write responses come
+never queue behind cube data, and clutter map reads use ARID 2, whose space is
+reserved in cmap's FIFOs. AR and AW are granted round robin over the clients,
+so a waiting client sees at most two grants to the others. All writes use one AWID, so write responses come
 back in issue order and the record count can advance in scan order.
 
 
@@ -141,6 +148,64 @@ tag) per step. Entries carry their position, so rank select and the k'-smallest
 sum count only training cells inside the map, never guard, CUT or void entries.
 
 
+Clutter map
+===========
+
+The clutter map keeps a per-look average of every cell's power over earlier
+frames in memory, and the clutter test compares the cell with it. This is the
+clutter-map CFAR of O'Donnell, Muehe and Labitt as analysed by Nitzberg, and
+it finds targets over stationary clutter that the spatial window cannot see.
+It sits beside the spatial test, so fusion, the filter, offsets, SNR and
+gather are unchanged. cmap does all of the work in four parts.
+
+The fetch part (``anm_cmap_fetch``) walks the frame's chunks in scan order,
+row by row, 64 cells a chunk and looks in turn, and requests each chunk from
+axi_rd's client 2 once it has taken the chunk's beats from that look's FIFO
+credit. Each look has a FIFO of four chunks (64 beats of 256 bits, 16 Kbit,
+in 1R1W register-file macros). Because space is reserved before the request,
+a returning beat always lands, so client 2 needs no data buffer in axi_rd and
+its beats have no ready. A short list of requests in flight tells each
+returning beat its look.
+
+The scan claims one word per look for each step whose CUT lies in the map,
+and ``cm_room`` allows such a step only while every look has an unclaimed word
+and the write staging has a place for the cell. ``cm_room`` is built from
+registers only, so no combinational loop runs through rowbuf's issue. The cell reaches cmap 18 cycles after its step, two stages of the row
+buffer read and ``ANM_CELL_LATENCY`` of winsum, and only then reads its words
+from the FIFOs, so no delay line of clutter words is needed.
+
+The update part (``anm_cmap_update``) runs the four per-look tests and the
+pooled test on multiply-compares (``anm_cmap_mulcmp``, 24 x 48 and 24 x 50
+bits in 12-bit halves over six stages), whose results reach decide 12 cycles
+after the cell, in time for its per-look decision. The update
+``C + floor((CUT*2^32 - C)/2^s)`` is exact, done in 32-bit halves with a
+registered carry over three stages. Init is the same update of a zero word at
+a shift of zero.
+
+The write part (``anm_cmap_write``) packs the updated words four to a beat
+into two chunk slots of staging per look. Once a chunk is complete for every
+look, which happens on the same cell for all of them, it requests the chunk's
+write for looks 0 to L-1 in turn from axi_wr's clutter source and streams the
+beats. The last beat of a row carries R mod 4 words when R is not a multiple
+of 4, and axi_wr sets its strobes from the word count.
+
+With four looks the scan needs one clutter beat a cycle, against the 0.9 that
+the R channel gives at 10% stalls, so the scan then runs at the rate of the
+clutter reads. Four chunks a look do not hide 200 cycles of latency behind a
+full cube pool either, so a Detect row scan takes about 600 to 900 cycles
+instead of R+Gr+Tr (review finding 16). This costs nothing that a target
+depends on, because a two-look row takes about 27,000 cycles to fill. The
+clutter reads add 8 bytes to the 768 of each cell and look (1.04%), reads and
+writes together 2.1% of the cube traffic (review finding 17), so the packed
+integration rate drops from about 7.2 to 7.13 samples a cycle.
+
+An in-place update is safe because a word is always read before it is
+written, and each job ends only after its last clutter write has its
+response, so the next job reads the finished map. After an error or abort the
+output map is partly written, and software that wants to run the frame again
+keeps the input map by using separate bases.
+
+
 Flow control and deadlock
 =========================
 
@@ -161,6 +226,20 @@ also keeps separate buffer space for map words and gather data. A map burst that
 is still being packed waits on integ, which may itself be waiting on gather, so
 it must never hold space that gather needs. With that, no unit waits on a unit
 downstream of itself through a shared resource.
+
+The clutter map adds one more wait at the scan issue. A step whose CUT lies in
+the map issues only when every look's clutter FIFO holds that cell's word and
+cmap's write staging has room for every cell in flight (``cm_room``). Neither
+condition waits on anything upstream of cmap. The FIFOs are filled by client 2
+of axi_rd, whose space is reserved in the FIFO before each read is issued, so
+its beats always land. A clutter read waits at most for the round-robin turn
+of the AR channel and for the limit of 16 bursts, and the bursts ahead of it
+complete without the scan, because cube bursts have their row-buffer space
+reserved too and snapshot bursts their own pool. The write staging drains
+through the clutter source of axi_wr, which has its own buffer and depends only
+on the peer. So every wait still points at a unit that drains by itself, and
+the chain stays free of deadlock. The scan does run at the rate of the clutter
+reads when they are slow, which only delays the fill and so the cube reads.
 
 A job also never waits at its end. It starts only when it can reserve its entry
 in the result queue, so software that is slow to pop results delays the next
@@ -216,6 +295,12 @@ Detection cost    24L read beats and 24L+1 write beats, so 4,096 two-look
                   detections are about 3% of a frame
 Widths            Map word 32 bits, cell sum 39, window sum 39 (pooled 41), WCA Z
                   55 (pooled 57), CUT side up to 73 and T*Z up to 81 bits
+Clutter traffic   8 bytes read and 8 written per cell and look, 2.1% of the cube
+                  traffic. At four looks the scan needs a clutter beat a cycle.
+Clutter storage   FIFOs 4 x 64 x 256 bits = 64 Kbit, staging 4 x 32 x 256 bits
+                  = 32 Kbit, both in 1R1W register-file macros
+Clutter widths    C 64 bits, update difference 65 bits signed, per-look test
+                  24 x 48 bits, pooled test 24 x 50 bits against a 66-bit side
 ================  ===============================================================
 
 
@@ -283,6 +368,20 @@ gather, axi_wr    gw_req_*,        Write request (address, beats), then its beat
                   gw_ack           responses are in.
 gather, regs      record_count,    Sampled by regs at job end
                   overflow
+ctl, cmap         job_run          High in the run state, after the config check and
+                                   the table copy. Clutter reads start only then.
+cmap, axi_rd      rd2_cmd_*,       Clutter chunk runs, then their beats in order.
+                  cmrd_*           cmap has reserved FIFO space for every beat, so
+                                   the beats have no ready.
+cmap, rowbuf      cm_room,         A step whose CUT lies in the map issues only
+                  cm_step          while cm_room is high. cm_step marks such a step
+                                   in its issue cycle, and the cell reaches ws_*
+                                   18 cycles later.
+cmap, decide      cm_look_pass,    Per-look and pooled clutter tests of a cell, 12
+                  cm_pool_pass     cycles after its ws_* cycle
+cmap, axi_wr      cw_req_*,        Clutter chunk write request (address, beats,
+                  cw_data_*,       words in the last beat), then its beats. cw_ack
+                  cw_ack           pulses once per request when its responses are in.
 ================  ===============  =================================================
 
 
@@ -315,14 +414,15 @@ simulator checks it at full size.
        the limit outstanding, no burst without reserved space, first error of
        each burst reported, unwind drops every beat and drains
      - Unbounded, k-induction of depth 2
-     - 4 outstanding bursts, pools of 8 and 4 beats, bursts of up to 4 beats,
-       runs of 1 to 7 beats
-     - 49 to 95 s
+     - Three clients, 4 outstanding bursts, pools of 8 and 4 beats, bursts of
+       up to 4 beats (2 for the clutter client), runs of 1 to 7 beats; the
+       cover reaches the limit with all three IDs outstanding
+     - 122 s
    * - formal-axi_rd-wide
      - The same
      - Unbounded, k-induction of depth 2
      - 8 outstanding bursts, pools of 8 beats each
-     - 159 s
+     - 537 s
    * - formal-rowbuf
      - No slot still in use is written by another fill index, every step reads
        its own filled window, a finished frame leaves every slot free

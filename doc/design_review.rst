@@ -7,7 +7,9 @@ worked concrete cases through it to break it, and the estimator and filter edge
 rules were reviewed again when the interface specification was written. Each row
 below is one failing case that was found, with the fix that went into the plan
 or the specification and the test or run that covers it. Rows 1 to 12 come from
-the plan review and rows 13 to 16 from the second review. The last column names the
+the plan review, rows 13 to 16 from the second review, and rows 17 to 20 from
+the review of the clutter map plan, which a reviewer with no part in it worked
+through where it meets the released design. The last column names the
 test, measurement or proof that covers each row, and all of them run in CI.
 
 .. list-table::
@@ -177,3 +179,45 @@ test, measurement or proof that covers each row, and all of them run in CI.
      - The scan-order tie rule, and a neighbour that is the CUT itself is
        ignored.
      - Top-level case ca_one_row (D = 1 and D = 2, filter on)
+
+   * - 17
+     - Pooled fusion has no per-look decisions, so the clutter test gated
+       nothing. A two-look pooled job in Detect mode over steady clutter
+       declared the same cells as with the map off, and with a zero pooled
+       region it declared every cell that passed the filter.
+     - High
+     - A pooled job in Detect and Alone uses a pooled clutter test,
+       sum(CUT)*2^32 >= Tc*sum(floor(C/2^16)), on one more multiply-compare,
+       ANDed with the pooled spatial test in Detect and in its place in Alone.
+     - Top-level case cm_pooled (Detect and Alone over a learned patch with a
+       zero pooled region); model tests of the pooled clutter test
+
+   * - 18
+     - Alone was to come from a zero spatial threshold row, but a CC window
+       whose training cells are all censored uses no cell and never declares,
+       which is the bright-clutter case the map exists for.
+     - Medium
+     - An Alone mode replaces the spatial test with the clutter test, and a
+       look declares on it even where its estimator used no cell.
+     - Top-level case cm_cc_alone (CC in Alone with every training cell
+       censored)
+
+   * - 19
+     - Four chunks per look do not hide the read latency, and at four looks the
+       clutter reads need a beat a cycle against the 0.9 that the R channel
+       gives. A Detect row scan takes 600 to 900 cycles, not R+Gr+Tr.
+     - Low
+     - The scan runs at the clutter read rate, which no target depends on,
+       since a two-look row takes about 27,000 cycles to fill. The
+       architecture states it.
+     - Top-level case cm_throughput_detect (four looks in Detect at 200 cycles
+       of latency and 10% read stalls, integration rate checked against 6.8
+       samples a cycle)
+
+   * - 20
+     - The clutter traffic was given as 1% of the cube traffic, but reads and
+       writes together are 2.1% (reads alone 1.04%).
+     - Low
+     - Figures corrected. The packed integration rate drops to about 7.13
+       samples a cycle.
+     - Top-level case cm_throughput_detect
