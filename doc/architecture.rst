@@ -18,19 +18,23 @@ Units
 
 ::
 
-        APB                                               AXI read             AXI write
-         |                                                  |   ^                  ^
-       regs <--> ctl ------- fill and read-back runs ----> axi_rd                axi_wr
-                                                       ID0 |  ID1 \ ID2        ^  ^  ^
-                                                           |   |   \           |  |  |
-                                                           |   |    cmap ------+  |  |
-                                                           |   |     ^  |         |  |
-                             map read-back beats           |    \____|__|_ gather _/  |
-                  rowbuf <---------------------------------+         |  |     ^       |
-                    ^   \  cm_room/cm_step                  |         |  v     |   map words
-                    |    scan columns -> winsum -----------+---------+-> decide -> peak
-                    |               \---> os ------------------------------/          |
-                    +------------------------------ integ <-- cube beats (ID0) ------+
+            APB                                           AXI read                AXI write
+             |                                              |  ^                      ^
+           regs <--> ctl ------ fill and read-back runs --> axi_rd                 axi_wr
+                                                      ID0 |  ID1 |  ID2 |         ^   ^   ^
+                                                          |      |      v         |   |   |
+                         map read-back beats              |      |     cmap ------+   |   |
+                 rowbuf <---------------------------------+      |     ^  |           |   |
+                   ^   \                                         |     |  | clutter   |   |
+                   |    scan columns -> winsum ------------------|-----+  | tests     |   |
+                   |                \          \                 |        v           |   |
+                   |                 \          +------------------> decide -> peak   |   |
+                   |                  \--> os -------------------|----^         |     |   |
+                   |                                             +-----> gather <+----+   |
+                   |                                                                      |
+                   +----------------------------------- integ <--- cube beats (ID0)       |
+                                                          |                               |
+                                                          +------------ map words --------+
 
 =========  ======================================================================
 Unit       Job

@@ -63,6 +63,21 @@ def candidates(path: Path):
                 break
 
 
+def changed_lines(path: Path, revision: str):
+    """Line numbers of path that are new or changed since revision."""
+    known = subprocess.run(["git", "cat-file", "-e", f"{revision}:{path}"],
+                           capture_output=True).returncode == 0
+    if not known:
+        return None
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", str(path)],
+                          capture_output=True, check=True, text=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def mutate(text: str):
     code, sep, comment = text.partition("//")
     for name, pattern, replacement in OPERATORS:
@@ -96,6 +111,8 @@ def main() -> int:
     parser.add_argument("--control", type=int, required=True)
     parser.add_argument("--datapath", type=int, required=True)
     parser.add_argument("--seed", required=True)
+    parser.add_argument("--changed-since", metavar="REVISION",
+                        help="draw only lines that are new or changed since this git revision")
     args = parser.parse_args()
 
     units = {}
@@ -117,7 +134,12 @@ def main() -> int:
             if unit["class"] != klass:
                 continue
             for path in unit["files"].split():
+                fresh = None
+                if args.changed_since:
+                    fresh = changed_lines(Path(path), args.changed_since)
                 for number, _ in candidates(Path(path)):
+                    if fresh is not None and number not in fresh:
+                        continue
                     if (path, str(number)) not in taken:
                         pool.append(f"{name} {path} {number}")
         for entry in shuf_lines(pool, count, f"{args.seed}-{klass}"):

@@ -13,6 +13,7 @@ MTEST_GATHER := ca_write_backpressure ca_cap_overflow ca_snapshot_4k
 MTEST_INTEG := ca_two_look ca_saturating_map
 MTEST_DECIDE := ca_two_look est_go_so est_wca est_pooled
 MTEST_PEAK := ca_doppler_shapes ca_saturated_run ca_one_row ca_filter_off_slope
+MTEST_CMAP := cm_modes_shift cm_looks_ranges cm_pooled cm_err_reads cm_abort_watchdog
 
 # $(call mutant_cases,NAMES): run the cases one after another and fail at the
 # first one that does not pass. MUTANT_FIRST (set per row by run.py) names
@@ -23,7 +24,7 @@ mutant_cases = for name in $(call mutant_order,$(1)); do \
 	$(PYTHON) dv/scripts/summarize.py --runs $(TOP_OUT) $$name || exit 1; \
 	done
 
-.PHONY: mutants mutants-ci mutants-measure mtest-ctl mtest-axi_wr mtest-rowbuf mtest-gather mtest-integ mtest-decide mtest-peak
+.PHONY: mutants mutants-ci mutants-measure mtest-ctl mtest-axi_wr mtest-rowbuf mtest-gather mtest-integ mtest-decide mtest-peak mtest-cmap
 
 mtest-ctl:
 	$(call mutant_cases,$(MTEST_CTL))
@@ -40,6 +41,9 @@ mtest-decide:
 	$(call mutant_cases,$(MTEST_DECIDE))
 mtest-peak:
 	$(call mutant_cases,$(MTEST_PEAK))
+mtest-cmap:
+	$(MAKE) --no-print-directory test-cmap
+	$(call mutant_cases,$(MTEST_CMAP))
 
 # The case sets of the targets above, read by run.py --measure
 .PHONY: mutant-cases
@@ -51,6 +55,7 @@ mutant-cases:
 	@echo "mtest-integ: $(MTEST_INTEG)"
 	@echo "mtest-decide: $(MTEST_DECIDE)"
 	@echo "mtest-peak: $(MTEST_PEAK)"
+	@echo "mtest-cmap: $(MTEST_CMAP)"
 
 # Equivalence proof of one surviving row: make mutant-equiv ID=Mnn
 .PHONY: mutant-equiv
