@@ -178,7 +178,7 @@ Register map
 ======  =================  ======  ============  ==================================
 Offset  Name               Access  Reset         Description
 ======  =================  ======  ============  ==================================
-0x000   ID                 RO      0x414E4D01    Block identifier and version
+0x000   ID                 RO      0x414E4D02    Block identifier and version
 0x004   CTRL               WO      0             Queue actions, write one to act
 0x008   STATUS             RO      0             Job, queue and table state
 0x00C   IRQ_EN             RW      0             Interrupt enables

@@ -18,6 +18,17 @@ memory image, an APB script and the expected output, and the testbench
 latency, backpressure and error responses. At the end every written byte is
 compared with the model, and the bound checkers report their own failures.
 
+Jobs of a case run on the model one after the other on one memory, so a job
+that reads a clutter map sees what the jobs before it wrote. Clutter maps are
+named in the case file and shared by the jobs that name them, updated in place
+or between two buffers. A clutter byte that a later job writes again is
+expected to hold the later value. A job that ends early (error, abort,
+watchdog or reset) may or may not have written its clutter words, so the
+testbench allows those bytes without comparing them, unless a later job that
+ends DONE writes them again. Every other byte that is written must be one that
+the model expects. The key words of the case files are listed in
+``dv/model/gen_case.py``.
+
 ``make test`` runs each case twice. The first run is in the simulator from
 unknown (X) state. The second is under Verilator from a random start state,
 with assertions, line and branch coverage and the cover points on. One
@@ -80,7 +91,7 @@ feature of the interface specification. Every case also runs every checker in
    * - Config checks
      - ca_config_error, ca_queue_full, cfg_looks, cfg_range, cfg_doppler,
        cfg_window, cfg_spans, cfg_est_fuse, cfg_osk, cfg_cap, cfg_align,
-       cfg_stride, cfg_multi
+       cfg_stride, cfg_multi, cm_config (CMODE, CSHIFT, CALIGN)
      - test-regs
      -
      - c_end_config, c_cfg_* (one per bit)
@@ -157,32 +168,69 @@ feature of the interface specification. Every case also runs every checker in
      - err_slverr_cube, err_cube_bursts, err_readback_bursts,
        err_snapshot_reads, err_map_writes, err_record_writes,
        err_snapshot_writes, err_second_error, err_read_write_same_cycle,
-       err_exokay, err_exokay_cube
+       err_exokay, err_exokay_cube, cm_err_reads, cm_err_writes
      - test-axi_rd
      - formal-ctl
      - c_end_bus, c_err_*
    * - Abort
      - err_abort_mid_frame, err_abort_start, err_abort_phases,
-       err_abort_unwinding, err_meet_ctrl, err_abort_push_full
+       err_abort_unwinding, err_meet_ctrl, err_abort_push_full,
+       cm_abort_watchdog
      - test-regs
      - formal-ctl
      - c_end_aborted
    * - Watchdog
-     - err_watchdog_holdb, err_watchdog_phases
+     - err_watchdog_holdb, err_watchdog_phases, cm_abort_watchdog
      -
      - formal-ctl
      - c_end_timeout
    * - Reset in mid-traffic and first access after reset
-     - err_reset_mid_traffic, rst_phases_idle, rst_phases_traffic, every
-       case from a random start state
+     - err_reset_mid_traffic, rst_phases_idle, rst_phases_traffic,
+       cm_reset_traffic, every case from a random start state
      - test-regs, test-axi_rd
      -
      -
    * - Integration rate at 200-cycle latency
-     - throughput_packed, throughput_cell_runs
+     - throughput_packed, throughput_cell_runs, cm_throughput_detect
+       (Detect at L = 4)
      - test-axi_rd
      -
      -
+   * - Clutter map modes, update and test (Init, Learn, Detect, Alone, Off,
+       s = 1 and 8, Tc = 0 and 0xFFFFFF)
+     - cm_frames_in_place and cm_frames_separate (Init and ten frames, each
+       frame's clutter map compared when it ends), cm_modes_shift,
+       cm_tc_limits
+     -
+     -
+     - c_cm_done_*, c_cm_cell_*, c_cm_in_place_write
+   * - Clutter map layout, chunks, partial last beats and 4 KB splits
+     - cm_looks_ranges (L = 1 to 4, R = 66, 100, 129, 131), cm_cross_4k,
+       cm_frames_separate
+     -
+     -
+     - c_cm_partial_read, c_cm_partial_write
+   * - Clutter test in the decision: pooled clutter test, Alone without a
+       used estimator, a target over stationary clutter
+     - cm_pooled (zero pooled region), cm_cc_alone (every training cell
+       censored), cm_bright_patch (the spatial test misses the target and
+       Alone finds it, both checked on the model)
+     -
+     -
+     - c_cm_done_detect_pooled, c_cm_done_alone_pooled
+   * - Mode changes between queued jobs
+     - cm_mode_changes (exact burst counts per ARID and of writes, so an Off
+       job with stale bases that moves clutter words fails), cm_modes_shift
+     -
+     -
+     -
+   * - Clutter reads and writes under flow control
+     - cm_slow_reads (latency on ARID 2 alone, interleaved read data),
+       cm_write_backpressure, cm_write_hold (map-write staging full while the
+       row buffer takes words), cm_throughput_detect
+     -
+     -
+     - c_cm_fifo_wait, c_cm_stage_full
 
 The random seeds are drawn by ``dv/model/gen_random.py`` from the seed lists in
 ``dv/tests/cases/random``. Each seed is a whole case of several jobs queued back
@@ -226,14 +274,18 @@ Cover point                            Hit when
 =====================================  ==========================================
 c_end_done, c_end_config, c_end_bus,   A job ends with that status
 c_end_timeout, c_end_aborted
-c_cfg_looks to c_cfg_stride            A CONFIG job end reports that bit of
-                                       CFG_ERR (twelve points)
+c_cfg_looks to c_cfg_calign            A CONFIG job end reports that bit of
+                                       CFG_ERR (fifteen points)
 c_err_cube_slverr, c_err_cube_decerr   SLVERR or DECERR on a cube or map
                                        read-back read
 c_err_snap_slverr, c_err_snap_decerr   The same on a snapshot read
 c_err_map_slverr, c_err_map_decerr     The same on a map write response
 c_err_gather_slverr,                   The same on a snapshot or record write
 c_err_gather_decerr                    response
+c_err_cmap_rd_slverr,                  The same on a clutter map read
+c_err_cmap_rd_decerr
+c_err_cmap_wr_slverr,                  The same on a clutter map write
+c_err_cmap_wr_decerr                   response
 c_cap_reached                          A DONE job writes exactly CAP records
                                        with OVF clear
 c_cap_exceeded                         A DONE job ends with OVF set

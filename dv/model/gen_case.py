@@ -5,6 +5,7 @@ Usage: gen_case.py CASE.json OUTDIR
 """
 
 import argparse
+import copy
 import json
 import math
 import os
@@ -29,6 +30,27 @@ STATUS_JOB_FIELDS = 0x77F  # BUSY, HALTED, TABLE_BUSY, UNWINDING, JOBQ, RESQ
 STATUS_NAMES = {"DONE": am.RES_DONE, "CONFIG": am.RES_CONFIG, "BUS": am.RES_BUS,
                 "TIMEOUT": am.RES_TIMEOUT, "ABORTED": am.RES_ABORTED}
 
+# Clutter maps live apart from the per-job blocks, so that jobs can share them.
+# A map name gets a region with two buffers (the second for separate bases),
+# and each buffer holds four looks of up to 256 rows of 4 KB.
+CMAP_AREA = 0x80_0000_0000
+CMAP_REGION = 0x0100_0000
+CMAP_BUFFER = 0x0080_0000
+CMAP_LOOK = 0x0020_0000
+CMAP_PITCH = 4096
+CMAP_CHUNK_WORDS = 64
+CMAP_WORD_BYTES = 8
+CMODES = {"OFF": 0, "INIT": 1, "LEARN": 2, "DETECT": 3, "ALONE": 4}
+CMODE_READS = (2, 3, 4)
+CMODE_WRITES = (1, 2, 3, 4)
+
+# Registers added with the clutter map, for reset checks and names in steps
+CLUTTER_REGS = {"JOB_CMAP": 0x138, "JOB_CMAP_TC": 0x13C}
+for _look in range(am.MAX_LOOKS):
+    for _offset, _name in ((0x0, "CIN_LO"), (0x4, "CIN_HI"), (0x8, "COUT_LO"),
+                           (0xC, "COUT_HI")):
+        CLUTTER_REGS["CMAP%d_%s" % (_look, _name)] = 0x200 + 0x10 * _look + _offset
+
 
 def hex_beat(data):
     return bytes(reversed(data)).hex().upper()
@@ -40,16 +62,26 @@ def number(value):
         name = "REG_" + value.upper()
         if hasattr(am, name):
             return getattr(am, name)
+        if value.upper() in CLUTTER_REGS:
+            return CLUTTER_REGS[value.upper()]
         return int(value, 0)
     return value
 
 
 # Job layout
 
+CASE_KEYS = ("scene", "table", "pool_table", "layout", "interrupted", "rejected", "cmap",
+             "like", "finds", "spatial_misses")
+
+
 def build_job(index, spec):
-    fields = {k: v for k, v in spec.items()
-              if k not in ("scene", "table", "pool_table", "layout", "interrupted",
-                           "rejected")}
+    """The job as staged. Clutter map bases come from Case, which follows the
+    maps from job to job; alone this gives only explicit cin and cout."""
+    fields = {k: v for k, v in spec.items() if k not in CASE_KEYS}
+    if isinstance(fields.get("cmode"), str) and fields["cmode"].upper() in CMODES:
+        fields["cmode"] = CMODES[fields["cmode"].upper()]
+    if isinstance(fields.get("tc"), str):
+        fields["tc"] = int(fields["tc"], 0)
     job = am.Job.from_dict(fields)
     layout = spec.get("layout", {})
     base = layout.get("base", JOB_REGION * (index + 1))
@@ -329,9 +361,49 @@ def cube_runs(job, look, d):
     return [(am.cell_address(job, look, d, r), am.CELL_BEATS) for r in range(job.range)]
 
 
+def cmode_of(job):
+    """The clutter mode, Off for a model without the clutter map."""
+    return getattr(job, "cmode", 0)
+
+
+def clutter_runs(job, bases, look=None):
+    """Clutter runs (addr, beats) in issue order: row, chunk, then look."""
+    runs = []
+    for d in range(job.doppler):
+        for chunk in range(-(-job.range // CMAP_CHUNK_WORDS)):
+            words = min(CMAP_CHUNK_WORDS, job.range - CMAP_CHUNK_WORDS * chunk)
+            for l in range(job.looks):
+                if look is None or l == look:
+                    addr = bases[l] + CMAP_PITCH * d + CMAP_CHUNK_WORDS * CMAP_WORD_BYTES * chunk
+                    runs.append((addr & am.ADDR_MASK, -(-words // 4)))
+    return runs
+
+
+def clutter_beats(job):
+    """Beat addresses of the clutter rows a job writes."""
+    if cmode_of(job) not in CMODE_WRITES:
+        return set()
+    return {(addr + am.BEAT_BYTES * beat) & am.ADDR_MASK
+            for addr, beats in clutter_runs(job, job.cout) for beat in range(beats)}
+
+
 # Streams: (channel for ERRAT, [low, high] of the addresses, bursts in issue
-# order within that range, ERR_INFO source)
+# order within that range, ERR_INFO source). The clutter streams take every
+# look unless one is named.
 def stream_bursts(job, result, stream, look):
+    if stream == "cmap_rd":
+        if cmode_of(job) not in CMODE_READS:
+            return "R2", [], 4
+        bursts = [burst for addr, beats in clutter_runs(job, job.cin, look)
+                  for burst in read_bursts(addr, beats)]
+        return "R2", bursts, 4
+    if stream == "cmap_wr":
+        if cmode_of(job) not in CMODE_WRITES:
+            return "B", [], 5
+        bursts = [burst for addr, beats in clutter_runs(job, job.cout, look)
+                  for burst in write_bursts(addr, beats)]
+        return "B", bursts, 5
+    look = 0 if look is None else look
     row_beats = (job.range + 7) // 8
     if stream == "cube":
         bursts = []
@@ -369,6 +441,15 @@ def stream_bursts(job, result, stream, look):
     raise SystemExit("unknown stream %r" % stream)
 
 
+def apply_writes(mem, result):
+    """A job's writes as they land in memory, strobes included."""
+    for addr, (data, mask) in result.writes.items():
+        old = mem.read(addr, am.BEAT_BYTES)
+        mem.write(addr, bytes(d if m else o for d, m, o in zip(data, mask, old)))
+    for addr, image in result.records.items():
+        mem.write(addr, image)
+
+
 def job_cycles(job, cfg, detections):
     """Generous bound on the cycles a job takes, for POLL time-outs."""
     latency = cfg.get("rd_lat", 200)
@@ -377,6 +458,10 @@ def job_cycles(job, cfg, detections):
     beats = job.range * job.doppler * job.looks * am.CELL_BEATS
     base = beats * 2 + job.doppler * job.looks * (latency + 100)
     base += detections * job.looks * (2 * latency + 200) + 40000
+    # The scan waits for clutter chunks, which a slow peer returns one by one
+    if cmode_of(job) in CMODE_WRITES:
+        chunks = job.doppler * job.looks * -(-job.range // CMAP_CHUNK_WORDS)
+        base += chunks * (2 * latency + 400)
     return int(base * 100 / max(100 - stall, 10)) * 2
 
 
@@ -395,11 +480,85 @@ def job_cycles(job, cfg, detections):
 #                plus "entries" overrides; pool_table the same for the pooled region
 #   layout       base, rstride, dstride, cube_offset, rec_offset, snap_offset,
 #                skew (byte offsets added per look to cube_base, dstride, rstride,
-#                map_base, and to rec_base and snap_base)
+#                map_base, cin and cout, and to rec_base and snap_base)
 #   interrupted  the job may stop anywhere (error, abort, reset): its outputs
-#                are preloaded into memory, so a write may happen or not
+#                are preloaded into memory, so a write may happen or not. Its
+#                clutter beats are not preloaded but left free (compared only
+#                where a later job that ends DONE writes them again)
 #   rejected     pushed but never run, so the model skips it
+#   like         index of an earlier job whose keys this one starts from (its
+#                own keys replace them whole)
+#   finds        [[d, r], ...] cells the model must report, else the case is
+#                refused; spatial_misses the cells the same job with the clutter
+#                map Off must not report (a check on the case, not the design)
+#
+# Clutter map keys of a job (the Job fields of the model, names or numbers):
+#   cmode        0 Off, 1 Init, 2 Learn, 3 Detect, 4 Alone (5 to 7 are config
+#                errors); names are taken in any case
+#   cshift       s, 1 to 8 in Learn, Detect and Alone
+#   tc           Tc, an int or a "0x" string (UQ8.16)
+#   cin, cout    explicit bases per look; they override cmap
+#   cmap         {"name": "A", "separate": false, "init": "none", "offset": 0}.
+#                Jobs naming the same map share it. Its region holds two
+#                buffers of four looks (CMAP_BUFFER, CMAP_LOOK apart) at
+#                CMAP_AREA + CMAP_REGION * (order of first use) + offset. With
+#                separate false every job updates the map in place (cin = cout);
+#                with true it writes the other buffer, which the next job naming
+#                the map reads. A job that ends early leaves the map where it
+#                was: with separate bases the next job reads the same input
+#                again, in place the map is unknown and only Init may follow.
+#                init (first job's input, read from the first buffer): "none"
+#                leaves memory unwritten (0xA5 bytes), "random" preloads words
+#                around noise_mean * 2^32 of the first job naming the map,
+#                {"mean": M, "spread": f} around M * 2^32 (f = 0.5 by default).
+#                offset moves the map within its region, so rows cross 4 KB
+#                when offset % 4096 + 8R > 4096. The first job naming a map
+#                sets separate, init and offset.
+# The model runs the jobs in order on one memory, each seeing the writes of
+# those before it. A later write of a clutter byte replaces the expectation of
+# an earlier one, so the final check holds the last value; every other beat has
+# one owner.
+#
+# Steps ({"op": NAME, ...}; "job" is an index into jobs):
+#   tables, push, push_full, result, pop, read, read_error, write, write_error,
+#   poll, raw, delay, abort, resume, ctrl, reset, reset_hold, reset_access,
+#   reset_values, watchdog, holdb, releaseb, waitirq, timer, rate, config_fault,
+#   trap, check, check_job, err, err_at, err_check, err_info, ended, noerr,
+#   errbursts, slow, wait_addr, pending_read, axi_snap, axi_new, axi_count,
+#   quiet, no_reads, waits, race, irq_latency, table_write, cfg
+# Streams of err_at, slow, wait_addr and pending_read (with "look" where it
+# applies, and burst "first", "middle", "last" or an index in issue order):
+#   cube, readback (ARID 0), snap_read (ARID 1), cmap_rd (ARID 2, source 4),
+#   map_write (source 2), snap_write, rec_write (source 3), cmap_wr (source 5)
 # Without steps every job is pushed and its result checked in turn.
+class ClutterMap:
+    def __init__(self, name, order, spec):
+        self.name = name
+        self.separate = bool(spec.get("separate", False))
+        self.init = spec.get("init", "none")
+        self.offset = int(spec.get("offset", 0))
+        self.base = CMAP_AREA + CMAP_REGION * order + self.offset
+        self.current = 0
+        self.unknown = set()
+        self.users = []
+
+    def bases(self, buffer):
+        return [self.base + CMAP_BUFFER * buffer + CMAP_LOOK * l for l in range(am.MAX_LOOKS)]
+
+
+def resolve_like(specs):
+    resolved = []
+    for index, spec in enumerate(specs):
+        if "like" in spec:
+            if not 0 <= spec["like"] < index:
+                raise SystemExit("job %d: like must name an earlier job" % index)
+            merged = {k: v for k, v in resolved[spec["like"]].items() if k != "like"}
+            merged.update(spec)
+            spec = merged
+        resolved.append(spec)
+    return resolved
+
+
 class Case:
     def __init__(self, spec):
         self.spec = spec
@@ -408,17 +567,85 @@ class Case:
         self.rng = np.random.default_rng(spec.get("seed", 1))
         self.mem = am.Memory()
         self.table = [None] * am.TABLE_ENTRIES
-        self.jobs = [build_job(i, j) for i, j in enumerate(spec["jobs"])]
+        self.job_specs = resolve_like(spec["jobs"])
+        self.jobs = [build_job(i, j) for i, j in enumerate(self.job_specs)]
+        self.maps = {}
+        self.place_clutter_maps()
         self.results = []
         self.expect = {}
         self.records = {}
         self.prefill = {}
         self.captured = {}
+        self.clutter = {}
+        self.preloaded = set()
+        self.job_expect = []
         self.script = Script()
+
+    def place_clutter_maps(self):
+        """Bases of every job naming a map, following in-place and separate
+        updates from job to job, then the cin and cout skews of its layout."""
+        for index, (job, spec) in enumerate(zip(self.jobs, self.job_specs)):
+            cmap = None
+            if "cmap" in spec:
+                name = spec["cmap"].get("name", "A")
+                if name not in self.maps:
+                    self.maps[name] = ClutterMap(name, len(self.maps), spec["cmap"])
+                cmap = self.maps[name]
+                cmap.users.append(index)
+                written = 1 - cmap.current if cmap.separate else cmap.current
+                if "cin" not in spec:
+                    job.cin = cmap.bases(cmap.current)
+                if "cout" not in spec:
+                    job.cout = cmap.bases(written)
+            skew = spec.get("layout", {}).get("skew", {})
+            for key in ("cin", "cout"):
+                if key not in skew:
+                    continue
+                offsets = skew[key]
+                setattr(job, key, [value + (offsets[l] if l < len(offsets) else 0)
+                                   for l, value in enumerate(getattr(job, key))])
+            if cmap is None or spec.get("rejected") or self.config_errors(job):
+                continue
+            if cmode_of(job) in CMODE_READS and cmap.current in cmap.unknown:
+                raise SystemExit("%s: job %d reads map %s, which a job that ended early "
+                                 "left partly written" % (self.name, index, cmap.name))
+            if cmode_of(job) in CMODE_WRITES:
+                if spec.get("interrupted"):
+                    cmap.unknown.add(written)
+                else:
+                    cmap.unknown.discard(written)
+                    cmap.current = written
+
+    def preload_clutter(self):
+        rng = np.random.default_rng(self.spec.get("seed", 1) + 7919)
+        for cmap in self.maps.values():
+            if cmap.init == "none":
+                continue
+            users = [self.jobs[i] for i in cmap.users]
+            first = self.job_specs[cmap.users[0]]
+            if cmap.init == "random":
+                mean, spread = first.get("scene", {}).get("noise_mean", 1024), 0.5
+            elif isinstance(cmap.init, dict):
+                mean, spread = cmap.init["mean"], cmap.init.get("spread", 0.5)
+            else:
+                raise SystemExit("%s: map %s init %r not understood"
+                                 % (self.name, cmap.name, cmap.init))
+            looks = max(job.looks for job in users)
+            rows = max(job.doppler for job in users)
+            beats = -(-max(job.range for job in users) // 4)
+            for look, base in enumerate(cmap.bases(0)[:looks]):
+                for d in range(rows):
+                    level = mean * (1.0 + spread * rng.uniform(-1.0, 1.0, size=4 * beats))
+                    high = np.clip(np.floor(level), 0, am.WORD_MAX).astype(np.uint64)
+                    low = rng.integers(0, 1 << 32, size=4 * beats, dtype=np.uint64)
+                    words = (high << np.uint64(32)) | low
+                    self.mem.write(base + CMAP_PITCH * d, words.astype("<u8").tobytes())
+                    self.preloaded.update(base + CMAP_PITCH * d + am.BEAT_BYTES * beat
+                                          for beat in range(beats))
 
     def prepare(self):
         spans = []
-        for index, (job, spec) in enumerate(zip(self.jobs, self.spec["jobs"])):
+        for index, (job, spec) in enumerate(zip(self.jobs, self.job_specs)):
             scene = spec.get("scene", {})
             if not self.config_errors(job) and not spec.get("rejected"):
                 store_cube(job, self.mem, synthesize(job, scene, self.rng))
@@ -432,36 +659,87 @@ class Case:
                                am.POOL_ENTRIES, pool, "job %d pooled" % index)
                     spans.append((job.pregion * am.POOL_ENTRIES, am.POOL_ENTRIES))
         fill_rows(self.table, spans)
-        for index, (job, spec) in enumerate(zip(self.jobs, self.spec["jobs"])):
+        self.preload_clutter()
+
+        # The model memory takes every job's writes; mem.hex keeps the inputs
+        state = self.mem.copy()
+        for index, (job, spec) in enumerate(zip(self.jobs, self.job_specs)):
             if spec.get("rejected"):
                 # Pushed but never run (refused push or emptied by an abort)
                 self.results.append(None)
+                self.job_expect.append(({}, {}))
                 continue
-            result = am.run_job(job, self.mem, self.table,
-                                self.spec.get("max_range", am.MAX_RANGE),
-                                self.spec.get("max_doppler", am.MAX_DOPPLER))
+            result = self.run_model(job, state)
             self.results.append(result)
+            self.check_finds(index, job, spec, state, result)
+            early = bool(spec.get("interrupted"))
+            clutter = clutter_beats(job) if result.status == am.RES_DONE else set()
+            own = {}
             for addr, (data, mask) in result.writes.items():
+                if addr in clutter:
+                    self.clutter_write(addr, data, mask, early, index)
+                    own[addr] = (data, mask)
+                    continue
                 self.claim(addr, index)
                 self.expect[addr] = (data, mask)
-                if spec.get("interrupted"):
+                own[addr] = (data, mask)
+                if early:
                     self.prefill[addr] = data
             for addr, image in result.records.items():
                 self.claim(addr, index)
                 self.records[addr] = image
-                if spec.get("interrupted"):
+                if early:
                     self.prefill[addr] = image
+            self.job_expect.append((own, dict(result.records)))
+            apply_writes(state, result)
+
+    def run_model(self, job, mem):
+        return am.run_job(job, mem, self.table, self.spec.get("max_range", am.MAX_RANGE),
+                          self.spec.get("max_doppler", am.MAX_DOPPLER))
+
+    def check_finds(self, index, job, spec, state, result):
+        found = {(det["d"], det["r"]) for det in result.detections}
+        for d, r in spec.get("finds", []):
+            if (d, r) not in found:
+                raise SystemExit("%s: job %d does not report (%d, %d)" % (self.name, index, d, r))
+        if spec.get("spatial_misses"):
+            spatial = copy.copy(job)
+            spatial.cmode = 0
+            alone = self.run_model(spatial, state.copy())
+            found = {(det["d"], det["r"]) for det in alone.detections}
+            for d, r in spec["spatial_misses"]:
+                if (d, r) in found:
+                    raise SystemExit("%s: job %d reports (%d, %d) with the clutter map Off"
+                                     % (self.name, index, d, r))
+
+    def clutter_write(self, addr, data, mask, early, index):
+        """A clutter beat: later writes replace earlier ones byte by byte, and
+        a job that ends early leaves its bytes free."""
+        if addr in self.expect or addr in self.records:
+            raise SystemExit("%s: job %d writes clutter beat %010X that another write owns"
+                             % (self.name, index, addr))
+        if addr in self.mem.beats and addr not in self.preloaded:
+            raise SystemExit("%s: job %d writes clutter beat %010X inside a cube"
+                             % (self.name, index, addr))
+        value, known, free = self.clutter.get(addr, (bytes(32), bytes(32), bytes(32)))
+        value, known, free = bytearray(value), bytearray(known), bytearray(free)
+        for b in range(am.BEAT_BYTES):
+            if mask[b]:
+                free[b] = 0xFF
+                known[b] = 0 if early else 0xFF
+                value[b] = 0 if early else data[b]
+        self.clutter[addr] = (bytes(value), bytes(known), bytes(free))
 
     def config_errors(self, job):
         return am.config_errors(job, self.spec.get("max_range", am.MAX_RANGE),
                                 self.spec.get("max_doppler", am.MAX_DOPPLER))
 
     def claim(self, addr, index):
-        if addr in self.expect or addr in self.records:
+        if addr in self.expect or addr in self.records or addr in self.clutter:
             raise SystemExit("%s: job %d writes beat %010X that another write owns"
                              % (self.name, index, addr))
         if addr in self.mem.beats:
-            raise SystemExit("%s: job %d writes beat %010X inside a cube"
+            raise SystemExit("%s: job %d writes beat %010X inside a cube or a preloaded map"
                              % (self.name, index, addr))
 
     # Steps
@@ -640,6 +918,10 @@ class Case:
             for look in range(job.looks):
                 used.add(job.cube_base[look] >> 32)
                 used.add(job.map_base[look] >> 32)
+                if cmode_of(job) in CMODE_READS:
+                    used.add(job.cin[look] >> 32)
+                if cmode_of(job) in CMODE_WRITES:
+                    used.add(job.cout[look] >> 32)
             used.update((job.rec_base >> 32, job.snap_base >> 32))
         low = 0
         for block in sorted(used) + [am.ADDR_MASK + 1 >> 32]:
@@ -666,7 +948,7 @@ class Case:
     def stream(self, step):
         job = self.jobs[step["job"]]
         channel, bursts, source = stream_bursts(job, self.results[step["job"]],
-                                                step["stream"], step.get("look", 0))
+                                                step["stream"], step.get("look"))
         if not bursts:
             raise SystemExit("%s: stream %s of job %d has no bursts"
                              % (self.name, step["stream"], step["job"]))
@@ -779,7 +1061,7 @@ class Case:
         """Extra read latency on a stream, to hold the job in that phase."""
         channel, _, _, low, high = self.stream(step)
         line = "SLOWR %010X %010X %d" % (low, high, step["extra"])
-        if channel in ("R0", "R1"):
+        if channel in ("R0", "R1", "R2"):
             line += " %s" % channel[1]
         self.script.add(line)
 
@@ -792,7 +1074,7 @@ class Case:
     def step_pending_read(self, step):
         channel, _, _, low, high = self.stream(step)
         line = "PENDR %010X %010X %d" % (low, high, step.get("want", 1))
-        if channel in ("R0", "R1"):
+        if channel in ("R0", "R1", "R2"):
             line += " %s" % channel[1]
         self.script.add(line)
 
@@ -856,7 +1138,9 @@ class Case:
                     am.REG_RESULT_RECORDS, am.REG_RESULT_SAT, am.REG_TABLE_ADDR,
                     am.REG_CFG_ERR):
             s.read(reg, 0)
-        for addr, _ in am.Job().register_writes():
+        staging = [addr for addr, _ in am.Job().register_writes()]
+        staging += [addr for addr in CLUTTER_REGS.values() if addr not in staging]
+        for addr in staging:
             s.read(addr, 0)
 
     def step_err_info(self, step):
@@ -868,9 +1152,38 @@ class Case:
         addr = am.cell_address(job, look, d, 0)
         resp = step.get("resp", 2)
         source = step.get("source", 0)
-        self.script.read(am.REG_ERR_INFO, 1 | resp << 1 | source << 4, 0x37)
+        self.script.read(am.REG_ERR_INFO, 1 | resp << 1 | source << 4, 0x77)
         self.script.read(am.REG_ERR_ADDR_LO, addr & 0xFFFFFFFF)
         self.script.read(am.REG_ERR_ADDR_HI, addr >> 32, 0xFF)
+
+    def step_check_job(self, step):
+        """Compare what one job wrote, its clutter beats as that job left
+        them, while no later job has run."""
+        index = step["job"]
+        if self.job_specs[index].get("interrupted"):
+            raise SystemExit("%s: check_job needs a job that ends DONE" % self.name)
+        self.script.add("CHECKFILE expect_job%d.txt" % index)
+
+    def step_axi_count(self, step):
+        """Exact burst counts since axi_snap, from the streams of the jobs
+        named (each must end DONE): ARID 0, 1 and 2, and all writes."""
+        counts = {"AR0": 0, "AR1": 0, "AR2": 0, "AW": 0}
+        for index in step["jobs"]:
+            job, result = self.jobs[index], self.results[index]
+            if result is None or result.cfg_err:
+                continue
+            for stream in ("cube", "readback", "snap_read", "cmap_rd", "map_write",
+                           "snap_write", "rec_write", "cmap_wr"):
+                looks = range(job.looks) if stream in ("cube", "readback", "map_write") else [None]
+                for look in looks:
+                    channel, bursts, _ = stream_bursts(job, result, stream, look)
+                    counts["AW" if channel == "B" else "A" + channel] += len(bursts)
+        for kind in step.get("kinds", sorted(counts)):
+            self.script.add("AXICOUNT %s %d" % (kind, counts[kind]))
+
+    def step_cfg(self, step):
+        """A memory-model setting changed in mid-script."""
+        self.script.add("CFG %s %d" % (step["key"], step["value"]))
 
     # Output
 
@@ -883,12 +1196,19 @@ class Case:
                 out.write("%010X %s\n" % (addr, hex_beat(image[addr])))
         with open(os.path.join(outdir, "apb.txt"), "w") as out:
             out.write("\n".join(self.script.lines) + "\n")
-        with open(os.path.join(outdir, "expect.txt"), "w") as out:
-            for addr in sorted(self.expect):
-                data, mask = self.expect[addr]
-                out.write("M %010X %s %s\n" % (addr, hex_beat(data), hex_beat(mask)))
-            for addr in sorted(self.records):
-                out.write("REC %010X %s\n" % (addr, hex_beat(self.records[addr])))
+        beats = dict(self.expect)
+        free = {}
+        for addr, (value, known, allowed) in self.clutter.items():
+            if any(known):
+                beats[addr] = (value, known)
+            if allowed != known:
+                free[addr] = allowed
+        write_expect(os.path.join(outdir, "expect.txt"), beats, self.records, free)
+        for step in self.spec.get("steps", []):
+            if step["op"] == "check_job":
+                writes, records = self.job_expect[step["job"]]
+                write_expect(os.path.join(outdir, "expect_job%d.txt" % step["job"]),
+                             writes, records, {})
 
     def summary(self):
         lines = []
@@ -896,10 +1216,24 @@ class Case:
             if result is None:
                 lines.append("%s job %d: never runs" % (self.name, index))
                 continue
-            lines.append("%s job %d: status %d cfg_err %03X records %d overflow %d sat %d"
-                         % (self.name, index, result.status, result.cfg_err,
-                            result.record_count, result.overflow, result.sat_count))
+            lines.append("%s job %d: status %d cfg_err %04X records %d overflow %d sat %d"
+                         " cmode %d" % (self.name, index, result.status, result.cfg_err,
+                                        result.record_count, result.overflow,
+                                        result.sat_count, cmode_of(job)))
         return "\n".join(lines)
+
+
+def write_expect(path, beats, records, free):
+    """M lines compare masked bytes, REC lines records, and A lines name bytes
+    that may be written but are not compared."""
+    with open(path, "w") as out:
+        for addr in sorted(beats):
+            data, mask = beats[addr]
+            out.write("M %010X %s %s\n" % (addr, hex_beat(data), hex_beat(mask)))
+        for addr in sorted(free):
+            out.write("A %010X %s\n" % (addr, hex_beat(free[addr])))
+        for addr in sorted(records):
+            out.write("REC %010X %s\n" % (addr, hex_beat(records[addr])))
 
 
 def main():

@@ -151,6 +151,7 @@ module anm_axi_mem
   longint unsigned write_beats = 0;
   int unsigned read_bursts = 0;
   int unsigned write_bursts = 0;
+  int unsigned read_bursts_of_id[1 << `ANM_ID_W];
   int unsigned error_bursts = 0;
 
   // Protocol rules and their violation counts
@@ -217,6 +218,7 @@ module anm_axi_mem
     m_axi_rlast = 1'b0;
     m_axi_bid = '0;
     m_axi_bresp = '0;
+    foreach (read_bursts_of_id[i]) read_bursts_of_id[i] = 0;
   end
 
   function automatic void violate(string rule, string detail);
@@ -235,6 +237,8 @@ module anm_axi_mem
     $display(
         "AXI model: %0d read bursts (%0d beats), %0d write bursts (%0d beats), %0d error bursts",
         read_bursts, read_beats, write_bursts, write_beats, error_bursts);
+    $display("AXI model: read bursts by ARID 0, 1, 2: %0d, %0d, %0d", read_bursts_of_id[0],
+             read_bursts_of_id[1], read_bursts_of_id[2]);
   endfunction
 
   // Script controls
@@ -260,7 +264,7 @@ module anm_axi_mem
   endfunction
 
   // Error on the bursts of one stream after skipping the first skip of them.
-  // A read_id of -1 takes reads of either ID.
+  // A read_id of -1 takes reads of any ID.
   function automatic void add_error_at(bit on_write, int read_id, longint unsigned low,
                                        longint unsigned high, logic [1:0] resp, longint skip,
                                        longint count);
@@ -383,7 +387,8 @@ module anm_axi_mem
     end
     if (channel == "AW" && id !== `ANM_AWID)
       violate("AWID and ARID values", $sformatf("AWID %0d", id));
-    if (channel == "AR" && id !== `ANM_ARID_CUBE && id !== `ANM_ARID_SNAP) begin
+    if (channel == "AR" && id !== `ANM_ARID_CUBE && id !== `ANM_ARID_SNAP &&
+        id !== `ANM_ARID_CMAP) begin
       violate("AWID and ARID values", $sformatf("ARID %0d", id));
     end
   endfunction
@@ -523,6 +528,7 @@ module anm_axi_mem
                       response_for(1'b0, m_axi_arid, m_axi_araddr)});
       next_serial++;
       read_bursts++;
+      read_bursts_of_id[m_axi_arid]++;
     end
 
     // Read data

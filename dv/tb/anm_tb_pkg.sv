@@ -158,7 +158,9 @@ package anm_tb_pkg;
     endfunction
   endclass
 
-  // Expected memory, from expect.txt
+  // Expected memory, from expect.txt. M lines compare the bytes under a mask,
+  // REC lines a record with its tolerances, and A lines only allow writes to
+  // the bytes of their mask (clutter words a job may or may not have written).
 
   typedef struct {
     longint unsigned addr;
@@ -222,6 +224,8 @@ package anm_tb_pkg;
           if (ok) masked.push_back(entry);
         end else if (ok && words[0] == "REC" && words.size() == 3) begin
           records.push_back(entry);
+        end else if (ok && words[0] == "A" && words.size() == 3) begin
+          entry.mask = entry.data;
         end else begin
           ok = 1'b0;
         end
@@ -310,7 +314,7 @@ package anm_tb_pkg;
 
     // One check per expected beat and one for stray writes. Only the first
     // few differences of each kind are printed, the rest are counted.
-    function void compare(anm_mem_image image, string when);
+    function void compare(anm_mem_image image, string when, bit check_strays = 1'b1);
       logic [255:0] got;
       string differ;
       int beat_errors = 0;
@@ -358,6 +362,7 @@ package anm_tb_pkg;
       end
 
       foreach (image.written[beat]) begin
+        if (!check_strays) break;
         stray = image.written[beat];
         if (allowed.exists(beat)) stray &= ~allowed[beat];
         if (stray != 32'h0) begin
@@ -367,8 +372,10 @@ package anm_tb_pkg;
           stray_beats++;
         end
       end
-      check(stray_beats == 0, $sformatf(
-            "%s: %0d beats written outside the expected masks", when, stray_beats));
+      if (check_strays) begin
+        check(stray_beats == 0, $sformatf(
+              "%s: %0d beats written outside the expected masks", when, stray_beats));
+      end
 
       if (beat_errors > SHOWN_PER_KIND || record_errors > SHOWN_PER_KIND) begin
         $display("FAIL %s: %0d memory beats and %0d records differ in all", when, beat_errors,

@@ -654,6 +654,7 @@ module tb_anm_cfar
 
   longint snap_reads;
   longint snap_writes;
+  longint snap_reads_of_id[3];
 
   task automatic axi_quiet();
     longint value;
@@ -698,8 +699,52 @@ module tb_anm_cfar
           ));
   endtask
 
-  // WAITADDR AR|AR0|AR1|AW low high timeout: wait for a burst accepted in the
-  // range, of one read ID if given
+  // AXICOUNT AR0|AR1|AR2|AW want: exactly this many bursts since AXISNAP
+  task automatic axi_count();
+    longint want;
+    longint seen;
+    parse_error = words.size() != 3;
+    want = arg_decimal(2);
+    if (parse_error || !(words[1] inside {"AR0", "AR1", "AR2", "AW"})) begin
+      not_understood();
+      return;
+    end
+    case (words[1])
+      "AR0": seen = longint'(u_mem.read_bursts_of_id[0]) - snap_reads_of_id[0];
+      "AR1": seen = longint'(u_mem.read_bursts_of_id[1]) - snap_reads_of_id[1];
+      "AR2": seen = longint'(u_mem.read_bursts_of_id[2]) - snap_reads_of_id[2];
+      default: seen = longint'(u_mem.write_bursts) - snap_writes;
+    endcase
+    check(seen == want, $sformatf(
+          "apb.txt line %0d: %0d %s bursts since AXISNAP, want %0d", line_number, seen, words[1],
+          want));
+  endtask
+
+  // CHECKFILE name: the beats and records of one more expect file in the case
+  // folder, compared now without the stray-write check
+  task automatic check_file();
+    anm_expect part;
+    parse_error = words.size() != 2;
+    if (parse_error) begin
+      not_understood();
+      return;
+    end
+    part = new();
+    if (part.load({case_dir, "/", words[1]}) < 0) return;
+    part.compare(u_mem.image, $sformatf("CHECKFILE at apb.txt line %0d", line_number), 1'b0);
+  endtask
+
+  function automatic int read_id_of(string channel);
+    case (channel)
+      "AR0", "R0": return 0;
+      "AR1", "R1": return 1;
+      "AR2", "R2": return 2;
+      default: return -1;
+    endcase
+  endfunction
+
+  // WAITADDR AR|AR0|AR1|AR2|AW low high timeout: wait for a burst accepted in
+  // the range, of one read ID if given
   task automatic wait_address();
     longint unsigned low;
     longint unsigned high;
@@ -710,11 +755,11 @@ module tb_anm_cfar
     low = arg_hex(2, `ANM_ADDR_W);
     high = arg_hex(3, `ANM_ADDR_W);
     timeout = arg_decimal(4);
-    if (parse_error || !(words[1] inside {"AR", "AR0", "AR1", "AW"})) begin
+    if (parse_error || !(words[1] inside {"AR", "AR0", "AR1", "AR2", "AW"})) begin
       not_understood();
       return;
     end
-    read_id = (words[1] == "AR0") ? 0 : (words[1] == "AR1") ? 1 : -1;
+    read_id = read_id_of(words[1]);
     u_mem.watch(words[1] == "AW", low, high, read_id);
     waited = 0;
     while (u_mem.watch_hits == 0 && waited < timeout) begin
@@ -749,7 +794,7 @@ module tb_anm_cfar
           high, open_read, want));
   endtask
 
-  // ERRAT R|R0|R1|B low high resp skip count
+  // ERRAT R|R0|R1|R2|B low high resp skip count
   task automatic inject_error_at();
     longint unsigned low;
     longint unsigned high;
@@ -763,11 +808,12 @@ module tb_anm_cfar
     resp = arg_decimal(4);
     skip = arg_decimal(5);
     count = arg_decimal(6);
-    if (parse_error || !(words[1] inside {"R", "R0", "R1", "B"}) || !(resp inside {1, 2, 3})) begin
+    if (parse_error || !(words[1] inside {"R", "R0", "R1", "R2", "B"}) ||
+        !(resp inside {1, 2, 3})) begin
       not_understood();
       return;
     end
-    read_id = (words[1] == "R0") ? 0 : (words[1] == "R1") ? 1 : -1;
+    read_id = read_id_of(words[1]);
     u_mem.add_error_at(words[1] == "B", read_id, low, high, 2'(resp), skip, count);
   endtask
 
@@ -998,8 +1044,11 @@ module tb_anm_cfar
       "AXISNAP": begin
         snap_reads  = longint'(u_mem.read_bursts);
         snap_writes = longint'(u_mem.write_bursts);
+        foreach (snap_reads_of_id[i]) snap_reads_of_id[i] = longint'(u_mem.read_bursts_of_id[i]);
       end
       "AXINEW": axi_new();
+      "AXICOUNT": axi_count();
+      "CHECKFILE": check_file();
       "QUIET": axi_quiet();
       "NOAR": begin
         parse_error = words.size() != 2;
