@@ -252,8 +252,10 @@ def place_job(rng, job, slot, wrap):
 
 # Whole job
 
-def draw_job(rng, prof, tag):
-    kind, looks, length, rows = draw_shape(rng, prof)
+def draw_job(rng, prof, tag, shape, level=None):
+    """A job of the given shape. level, the noise mean and integration shift of
+    an earlier job, gives it the same map-word level."""
+    kind, looks, length, rows = shape
     train, guard, doppler_train, doppler_guard = draw_window(rng, length, rows)
     est = rng.randrange(7)
     pooled = int(looks > 1 and rng.random() < 0.3 or looks == 1 and rng.random() < 0.05)
@@ -278,6 +280,9 @@ def draw_job(rng, prof, tag):
         "cube_base": [0] * am.MAX_LOOKS, "map_base": [0] * am.MAX_LOOKS,
         "dstride": [0] * am.MAX_LOOKS, "rstride": [0] * am.MAX_LOOKS,
     }
+    if level:
+        noise_mean, job["shift"] = level[:2]
+        job["comment"] += " level of job %d" % level[2]
     if est == am.EST_CC:
         job["censor"] = pick(rng, [
             (6, int(noise_mean * rng.choice([0.5, 1, 1.5, 2, 4, 8]))),
@@ -314,6 +319,187 @@ def assign_rows(rng, jobs):
         taken.add(job["trow"])
 
 
+# Clutter map
+
+READ_MODES = ("LEARN", "DETECT", "ALONE")
+CLUTTER_CASES = 0.6     # cases that use the clutter map at all
+CLUTTER_FAULT = 0.35    # of those, cases with a job failing each clutter check
+
+
+def draw_tc(rng):
+    """Tc over its whole range, mostly multipliers between 1 and 40."""
+    return pick(rng, [(1, 0), (1, am.TC_MAX), (1, rng.getrandbits(24)),
+                      (1, rng.randrange(1 << 16)),
+                      (6, int(2 ** rng.uniform(0, 5.3) * 65536))])
+
+
+def draw_cshift(rng, mode):
+    """1 to 8, edges often. Init and Off ignore the field, so any value goes."""
+    if mode in READ_MODES:
+        return pick(rng, [(1, 1), (1, 8), (4, rng.randint(1, 8))])
+    return pick(rng, [(3, rng.randint(1, 8)), (1, 0), (1, rng.randint(9, 15))])
+
+
+def draw_offset(rng, length):
+    """Map offset in its region. A row of 8R bytes crosses 4 KB when it starts
+    less than 8R bytes below a page boundary, which needs R > 4."""
+    rows_cross = (length + 3) // 4 - 1          # beats of a row past its first
+    choices = [(3, 0), (2, aligned(rng, PAGE))]
+    if rows_cross > 0:
+        choices.append((5, PAGE - am.BEAT_BYTES * rng.randint(1, rows_cross)))
+    return pick(rng, choices)
+
+
+def plan_clutter(rng, count):
+    """Which jobs carry a clutter map, in which mode and on which map.
+
+    A case either leaves the clutter map off or runs up to three maps, each
+    a chain of jobs that read what the job before wrote. The later jobs of a
+    chain mostly repeat the shape and noise floor of its first job, so the
+    map keeps its meaning. A few jobs may be drawn to fail a clutter check.
+    """
+    plans = [{"mode": None} for _ in range(count)]
+    if rng.random() >= CLUTTER_CASES:
+        return plans
+    faults = {}
+    for check in ("CMODE", "CSHIFT", "CALIGN"):
+        index = rng.randrange(count)
+        if rng.random() < CLUTTER_FAULT and index not in faults:
+            faults[index] = check
+    names = ["A", "B", "C"][:rng.randint(1, 3)]
+    chains = {}
+    for index, plan in enumerate(plans):
+        if index in faults:
+            # A failed job writes no clutter word, so it may sit inside a chain
+            plan["fault"] = faults[index]
+            if plan["fault"] == "CMODE":
+                plan["mode"] = rng.randint(5, 7)
+            elif plan["fault"] == "CSHIFT":
+                plan["mode"] = rng.choice(READ_MODES)
+                if chains and rng.random() < 0.4:
+                    name = rng.choice(sorted(chains))
+                    plan.update(map=name, separate=chains[name]["separate"],
+                                init=chains[name]["init"])
+            else:
+                plan["mode"] = rng.choice(("INIT",) + READ_MODES)
+            continue
+        role = pick(rng, [(2, "off"), (7, "chain"), (1, "single")])
+        if role == "off":
+            # Off alone, or with junk in the fields that Off ignores
+            plan["mode"] = "OFF" if rng.random() < 0.3 else None
+            continue
+        name = rng.choice(names) if role == "chain" else "S%d" % index
+        chain = chains.get(name)
+        if chain is None:
+            chains[name] = {"first": index, "separate": rng.random() < 0.4}
+            plan["mode"] = pick(rng, [(6, "INIT"), (4, "read")])
+            if plan["mode"] == "read":
+                plan["mode"] = pick(rng, [(3, "LEARN"), (4, "DETECT"), (2, "ALONE")])
+                plan["init"] = pick(rng, [(6, "random"), (2, "mean"), (1, "none")])
+            else:
+                plan["init"] = pick(rng, [(3, "none"), (1, "random")])
+        else:
+            plan["mode"] = pick(rng, [(3, "LEARN"), (4, "DETECT"), (2, "ALONE"),
+                                      (1, "INIT")])
+            plan["init"] = chain["init"]
+            if rng.random() < 0.9:
+                plan["shape_of"] = chain["first"]
+            if rng.random() < 0.8:
+                plan["noise_of"] = chain["first"]
+        chain = chains[name]
+        chain.setdefault("init", plan["init"])
+        plan["map"] = name
+        plan["separate"] = chain["separate"]
+    return plans
+
+
+def clutter_keys(rng, plan, job, maps):
+    """The clutter keys of one job, its comment word and the CFG_ERR bits it
+    is meant to raise."""
+    mode = plan["mode"]
+    if mode is None:
+        return {}, None, 0
+    keys = {"cmode": mode, "cshift": draw_cshift(rng, mode), "tc": "0x%06X" % draw_tc(rng)}
+    fault = plan.get("fault")
+    if mode == "OFF" or fault in ("CMODE", "CALIGN"):
+        # Bases that no check looks at: any value for Off, CMODE above 4 and
+        # looks past L, and cin for Init
+        keys["cin"] = ["0x%010X" % rng.getrandbits(40) for _ in range(am.MAX_LOOKS)]
+        keys["cout"] = ["0x%010X" % rng.getrandbits(40) for _ in range(am.MAX_LOOKS)]
+        if mode == "OFF":
+            return keys, "cmap off", 0
+        if fault == "CMODE":
+            return keys, "cmode %d" % mode, 1 << am.CFGERR_CMODE
+        checked = ["cout"] if mode == "INIT" else ["cin", "cout"]
+        for look in range(job["looks"]):
+            for key in checked:
+                keys[key][look] = "0x%010X" % aligned(rng, ADDR_SPACE)
+        look = rng.randrange(job["looks"])
+        key = rng.choice(checked)
+        keys[key][look] = "0x%010X" % (aligned(rng, ADDR_SPACE) + rng.randint(1, 31))
+        return keys, "%s misaligned %s look %d" % (mode.lower(), key, look), 1 << am.CFGERR_CALIGN
+    expected = 0
+    if fault == "CSHIFT":
+        keys["cshift"] = rng.choice([0, rng.randint(9, 15)])
+        expected = 1 << am.CFGERR_CSHIFT
+        if "map" not in plan:
+            return keys, "%s cshift %d" % (mode.lower(), keys["cshift"]), expected
+    if mode == "ALONE" and job["est"] == am.EST_CC and rng.random() < 0.4:
+        # Every training cell censored: the estimator is unused, and Alone
+        # still declares on the clutter test
+        job["censor"] = 0
+    name = plan["map"]
+    cmap = maps.get(name)
+    if cmap is None:
+        init = plan["init"]
+        if init == "mean":
+            init = {"mean": max(1, int(job["scene"]["noise_mean"]
+                                       * rng.choice([0.25, 0.5, 1, 2, 4])))}
+        cmap = maps[name] = {"name": name, "separate": plan.get("separate", False),
+                             "init": init, "offset": draw_offset(rng, job["range"])}
+    keys["cmap"] = dict(cmap)
+    word = "cmap %s %s" % (name, mode.lower())
+    if cmap["separate"]:
+        word += " separate"
+    if expected:
+        word += " cshift %d" % keys["cshift"]
+    return keys, word, expected
+
+
+def stress_clutter(rng, cfg, jobs, steps):
+    """Slow clutter reads and held clutter writes, through the memory's own
+    knobs and, for one map, extra latency on ARID 2 alone."""
+    if not any(job.get("cmap") for job in jobs):
+        return 0
+    if rng.random() < 0.35:
+        cfg["w_stall"] = rng.choice([25, 50])
+        cfg["b_stall"] = rng.choice([30, 60])
+        cfg["aw_stall"] = 30
+    if rng.random() < 0.25:
+        cfg["rd_lat"] = rng.randint(121, 300)
+        cfg["r_stall"] = rng.choice([25, 40])
+    readers = [index for index, job in enumerate(jobs)
+               if job.get("cmap") and job.get("cmode") in READ_MODES]
+    if not readers or rng.random() >= 0.5:
+        return 0
+    index = rng.choice(readers)
+    extra = pick(rng, [(2, rng.randint(50, 400)), (1, rng.randint(400, 2000))])
+    steps.insert(1, {"op": "slow", "job": index, "stream": "cmap_rd",
+                     "look": rng.randrange(jobs[index]["looks"]), "extra": extra})
+    return extra
+
+
+def clutter_cycles(job, cfg, extra):
+    """Time-out allowance for a job's clutter traffic, as if every chunk were
+    read and written one after another."""
+    if job.get("cmode") not in ("INIT",) + READ_MODES:
+        return 0
+    chunks = job["looks"] * job["doppler"] * ((job["range"] + 63) // 64)
+    latency = cfg.get("rd_lat", 200) + extra + cfg.get("wr_lat", 1) + 128
+    stall = max(cfg.get(k, 0) for k in ("r_stall", "w_stall", "aw_stall", "b_stall"))
+    return int(2 * chunks * latency * 100 / max(100 - stall, 10))
+
+
 def draw_cfg(rng):
     return {
         "rd_lat": pick(rng, [(2, rng.randint(1, 8)), (3, rng.randint(9, 120)),
@@ -328,8 +514,12 @@ def draw_cfg(rng):
     }
 
 
-def draw_steps(rng, count):
-    """Push while fewer than four jobs wait for their result, pop as results come."""
+def draw_steps(rng, count, faults=()):
+    """Push while fewer than four jobs wait for their result, pop as results come.
+
+    A job drawn to fail its config check halts the queue, so its result is
+    followed by RESUME, and ERROR stays raised to the end.
+    """
     steps = [{"op": "tables"}]
     pushed = popped = 0
     changes = []
@@ -340,8 +530,13 @@ def draw_steps(rng, count):
             pushed += 1
         else:
             steps.append({"op": "result", "job": popped})
-            steps.append({"op": "read", "addr": "CFG_ERR", "value": 0})
+            # CFG_ERR belongs to the latest job to start, which may be a
+            # failing one already queued behind this result
+            if not any(popped < fault < pushed for fault in faults):
+                steps.append({"op": "read", "addr": "CFG_ERR", "value": 0})
             steps.append({"op": "read", "addr": "ERR_INFO", "value": 0})
+            if popped in faults:
+                steps.append({"op": "resume"})
             popped += 1
         if rng.random() < 0.15:
             steps.append({"op": "delay", "cycles": rng.randint(1, 1000)})
@@ -361,7 +556,8 @@ def draw_steps(rng, count):
         {"op": "read", "addr": "RESULT_RECORDS", "value": 0},
         {"op": "read", "addr": "RESULT_SAT", "value": 0},
         {"op": "raw", "line": "WE %04X %08X" % (am.REG_CTRL, am.CTRL_POP)},
-        {"op": "read", "addr": "IRQ_STATUS", "value": am.IRQ_JOB_END, "mask": 7},
+        {"op": "read", "addr": "IRQ_STATUS", "mask": 7,
+         "value": am.IRQ_JOB_END | (am.IRQ_ERROR if faults else 0)},
         {"op": "write", "addr": "IRQ_STATUS", "value": 7},
         {"op": "read", "addr": "IRQ_STATUS", "value": 0, "mask": 7},
     ]
@@ -374,14 +570,54 @@ def draw_case(seed, profile):
     name = "rnd_%s_%d" % (profile, seed)
     count = rng.randint(*prof["jobs"])
     tags = rng.sample(range(1 << 16), count)
-    jobs = [draw_job(rng, prof, tag) for tag in tags]
+
+    # The clutter map draws from its own stream, so the other fields keep theirs
+    clutter_rng = random.Random("%s:%d:clutter" % (profile, seed))
+    plans = plan_clutter(clutter_rng, count)
+    jobs, shapes = [], []
+    for tag, plan in zip(tags, plans):
+        if "shape_of" in plan:
+            shapes.append(shapes[plan["shape_of"]])
+        else:
+            shapes.append(draw_shape(rng, prof))
+        level = None
+        if "noise_of" in plan:
+            first = jobs[plan["noise_of"]]
+            level = (first["scene"]["noise_mean"], first["shift"], plan["noise_of"])
+        jobs.append(draw_job(rng, prof, tag, shapes[-1], level))
+
+        # Targets that stay put from frame to frame, which the map learns
+        first = plan.get("shape_of")
+        if first is not None and clutter_rng.random() < 0.6:
+            fixed = jobs[first]["scene"].get("targets", [])
+            scene = jobs[-1]["scene"]
+            scene["targets"] = [dict(target, model="steady") for target in fixed] + \
+                scene.get("targets", [])
+            if not scene["targets"]:
+                del scene["targets"]
     assign_rows(rng, jobs)
     slots = rng.sample(range(1, 255), count)
+
+    # The clutter maps have an area of their own, which no job slot may take
+    reserved = gen_case.CMAP_AREA // SLOT_BYTES
+    free = [slot for slot in range(1, 255) if slot not in slots and slot != reserved]
+    slots = [free[0] if slot == reserved else slot for slot in slots]
     wrap_job = rng.randrange(count) if rng.random() < 0.2 else None
     for index, job in enumerate(jobs):
         place_job(rng, job, slots[index], index == wrap_job)
     cfg = draw_cfg(rng)
-    steps, changes = draw_steps(rng, count)
+
+    maps = {}
+    faults = {}
+    for index, (job, plan) in enumerate(zip(jobs, plans)):
+        keys, word, expected = clutter_keys(clutter_rng, plan, job, maps)
+        job.update(keys)
+        if word:
+            job["comment"] += " " + word
+        if expected:
+            faults[index] = expected
+    steps, changes = draw_steps(rng, count, faults)
+    slow = stress_clutter(clutter_rng, cfg, jobs, steps)
     return {
         "name": name,
         "description": "Constrained-random case drawn by gen_random.py from seed %d, "
@@ -391,15 +627,16 @@ def draw_case(seed, profile):
         "cfg": cfg,
         "jobs": jobs,
         "steps": steps,
-    }, prof, changes
+    }, prof, changes, {"faults": faults, "slow": slow}
 
 
-def settle(spec, prof, changes):
+def settle(spec, prof, changes, clutter):
     """Run the model once, then set each job's cap and result time-out.
 
     Caps keep the records a job writes within the profile's budget. Some jobs
     get a cap below their detection count, some exactly at it, so the overflow
-    flag is seen both ways.
+    flag is seen both ways. The cap changes no clutter word, so the model run
+    with the largest cap gives every job's map.
     """
     rng = random.Random(spec["name"] + ":cap")
     for job in spec["jobs"]:
@@ -412,9 +649,10 @@ def settle(spec, prof, changes):
     budget = prof["records"]
     timeouts = {}
     for index, (job, result) in enumerate(zip(spec["jobs"], case.results)):
-        if result.cfg_err:
-            raise SystemExit("%s job %d fails the config checks (%03X)"
-                             % (spec["name"], index, result.cfg_err))
+        wanted = clutter["faults"].get(index, 0)
+        if result.cfg_err != wanted:
+            raise SystemExit("%s job %d fails the config checks with %04X, not %04X"
+                             % (spec["name"], index, result.cfg_err, wanted))
         found = len(result.detections) + (result.overflow and am.MAX_CAP)
         if found > budget:
             cap = rng.randint(1, budget)
@@ -424,11 +662,16 @@ def settle(spec, prof, changes):
             cap = rng.choice([max(found, 1), found + 1, rng.randint(max(found, 1), am.MAX_CAP),
                               am.MAX_CAP])
         job["cap"] = cap
-        timeouts[index] = gen_case.job_cycles(case.jobs[index], worst, min(found, cap))
+        case.jobs[index].cap = cap
+        timeouts[index] = (gen_case.job_cycles(case.jobs[index], worst, min(found, cap))
+                           + clutter_cycles(job, worst, clutter["slow"]))
     for step in spec["steps"]:
         if step["op"] == "result":
             step["timeout"] = timeouts[step["job"]]
-    spec["steps"] = delta_pushes(rng, spec)
+            pending = step["job"]
+        elif step["op"] == "read" and step["addr"] == "CFG_ERR":
+            step["value"] = case.results[pending].cfg_err
+    spec["steps"] = delta_pushes(rng, spec, case.jobs)
 
     # A watchdog budget far above any job's length must never expire
     extra = random.Random(spec["name"] + ":watchdog")
@@ -437,7 +680,7 @@ def settle(spec, prof, changes):
         spec["steps"].insert(1, {"op": "watchdog", "cycles": budget})
 
 
-def delta_pushes(rng, spec):
+def delta_pushes(rng, spec, jobs):
     """Turn some pushes into writes of only the staging registers that change.
 
     The staging registers reset to 0 and keep their values after a push, so a
@@ -450,8 +693,7 @@ def delta_pushes(rng, spec):
         if step["op"] != "push":
             steps.append(step)
             continue
-        job = gen_case.build_job(step["job"], spec["jobs"][step["job"]])
-        writes = job.register_writes()
+        writes = jobs[step["job"]].register_writes()
         if rng.random() < 0.5:
             steps.append(step)
         else:
@@ -503,8 +745,8 @@ def main():
     parser.add_argument("--profile", choices=sorted(PROFILES), default="ci")
     parser.add_argument("-o", "--output")
     args = parser.parse_args()
-    spec, prof, changes = draw_case(args.seed, args.profile)
-    settle(spec, prof, changes)
+    spec, prof, changes, clutter = draw_case(args.seed, args.profile)
+    settle(spec, prof, changes, clutter)
     text = case_text(spec)
     if args.output:
         with open(args.output, "w") as handle:
