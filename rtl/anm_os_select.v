@@ -4,8 +4,9 @@
 // outside the guard band and CUT. A running count over the sorted slots ranks
 // the training entries, so the one ranked k' is the k'-th smallest value and
 // those ranked up to k' make the sum. The count and the pick take a stage
-// each, and the seven-level adder tree takes four more, at most two levels a stage.
-// The last stage holds its result until the next CUT.
+// each. The adder tree then adds two levels a stage twice, reduces the five
+// partial sums left to a sum and a carry word without carry chains, and
+// makes the one final add. The last stage holds its result until the next CUT.
 
 `include "anm_defs.vh"
 
@@ -42,15 +43,11 @@ module anm_os_select #(
   localparam C2 = (C1 + 1) / 2;
   localparam C3 = (C2 + 1) / 2;
   localparam C4 = (C3 + 1) / 2;
-  localparam C5 = (C4 + 1) / 2;
-  localparam C6 = (C5 + 1) / 2;
-  localparam C7 = (C6 + 1) / 2;
+  localparam CSA_TERMS = 5;
   localparam W1 = (DATA_W + 1 < SUM_W) ? DATA_W + 1 : SUM_W;
   localparam W2 = (DATA_W + 2 < SUM_W) ? DATA_W + 2 : SUM_W;
   localparam W3 = (DATA_W + 3 < SUM_W) ? DATA_W + 3 : SUM_W;
   localparam W4 = (DATA_W + 4 < SUM_W) ? DATA_W + 4 : SUM_W;
-  localparam W5 = (DATA_W + 5 < SUM_W) ? DATA_W + 5 : SUM_W;
-  localparam W6 = (DATA_W + 6 < SUM_W) ? DATA_W + 6 : SUM_W;
 
   genvar i;
   genvar level;
@@ -198,56 +195,49 @@ module anm_os_select #(
     s4_kp_reg  <= s3_kp_reg;
   end
 
-  // Stage 5: levels 5 and 6
-  wire [C5*W5-1:0] level5;
-  wire [C6*W6-1:0] level6;
+  // Stage 5: carry-save reduction of the partial sums left. The total fits
+  // SUM_W bits, so the words are kept modulo 2^SUM_W and the carries out of
+  // the top are dropped.
+  wire [SUM_W-1:0] term[0:CSA_TERMS-1];
 
-  anm_os_pair_sum #(
-      .IN_COUNT(C4),
-      .IN_W    (W4),
-      .OUT_W   (W5)
-  ) u_level5 (
-      .in_flat (s4_sum_reg),
-      .out_flat(level5)
-  );
+  generate
+    for (i = 0; i < CSA_TERMS; i = i + 1) begin : g_term
+      if (i < C4 && W4 < SUM_W) begin : g_pad
+        assign term[i] = {{(SUM_W - W4) {1'b0}}, s4_sum_reg[i*W4+:W4]};
+      end else if (i < C4) begin : g_same
+        assign term[i] = s4_sum_reg[i*W4+:SUM_W];
+      end else begin : g_unused
+        assign term[i] = {SUM_W{1'b0}};
+      end
+    end
+  endgenerate
 
-  anm_os_pair_sum #(
-      .IN_COUNT(C5),
-      .IN_W    (W5),
-      .OUT_W   (W6)
-  ) u_level6 (
-      .in_flat (level5),
-      .out_flat(level6)
-  );
+  wire [SUM_W-1:0] sum_a = term[0] ^ term[1] ^ term[2];
+  wire [SUM_W-1:0] carry_a = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
+  wire [SUM_W-1:0] sum_b = sum_a ^ carry_a ^ term[3];
+  wire [SUM_W-1:0] carry_b = ((sum_a & carry_a) | (sum_a & term[3]) | (carry_a & term[3])) << 1;
+  wire [SUM_W-1:0] sum_c = sum_b ^ carry_b ^ term[4];
+  wire [SUM_W-1:0] carry_c = ((sum_b & carry_b) | (sum_b & term[4]) | (carry_b & term[4])) << 1;
 
-  reg              s5_valid_reg;
-  reg [ C6*W6-1:0] s5_sum_reg;
+  reg s5_valid_reg;
+  reg [SUM_W-1:0] s5_sum_reg;
+  reg [SUM_W-1:0] s5_carry_reg;
   reg [DATA_W-1:0] s5_kth_reg;
-  reg [ CNT_W-1:0] s5_n_reg;
-  reg [ CNT_W-1:0] s5_kp_reg;
+  reg [CNT_W-1:0] s5_n_reg;
+  reg [CNT_W-1:0] s5_kp_reg;
 
   always @(posedge clk) begin
-    s5_sum_reg <= level6;
-    s5_kth_reg <= s4_kth_reg;
-    s5_n_reg   <= s4_n_reg;
-    s5_kp_reg  <= s4_kp_reg;
+    s5_sum_reg   <= sum_c;
+    s5_carry_reg <= carry_c;
+    s5_kth_reg   <= s4_kth_reg;
+    s5_n_reg     <= s4_n_reg;
+    s5_kp_reg    <= s4_kp_reg;
   end
 
-  // Stage 6: level 7, held until the next CUT
-  wire [C7*SUM_W-1:0] level7;
-
-  anm_os_pair_sum #(
-      .IN_COUNT(C6),
-      .IN_W    (W6),
-      .OUT_W   (SUM_W)
-  ) u_level7 (
-      .in_flat (s5_sum_reg),
-      .out_flat(level7)
-  );
-
+  // Stage 6: the final add, held until the next CUT
   always @(posedge clk) begin
     if (s5_valid_reg) begin
-      sum_reg <= level7;
+      sum_reg <= s5_sum_reg + s5_carry_reg;
       kth_reg <= s5_kth_reg;
       n_reg   <= s5_n_reg;
       kp_reg  <= s5_kp_reg;
