@@ -633,10 +633,12 @@ module anm_cfar #(
       .pk_cut       (pk_cut)
   );
 
+  // gather reads none of the clutter map fields, which would only add pins
+  // around its register files in the unit layout
   anm_gather u_gather (
       .clk          (clk),
       .rst_n        (rst_n),
-      .job_cfg      (job_cfg),
+      .job_cfg      (job_cfg[`ANM_JOB_BASE_W-1:0]),
       .job_clear    (job_clear),
       .unwind       (unwind),
       .pk_valid     (pk_valid),

@@ -115,6 +115,8 @@
 `define ANM_JOB_CHMASK     429:238
 `define ANM_JOB_LOOK_LSB   430
 `define ANM_JOB_LOOK_STRIDE 144
+// The job word up to the clutter map fields, for a unit that reads none of them
+`define ANM_JOB_BASE_W     1006
 // Clutter map fields follow the look fields
 `define ANM_JOB_CM_MODE    1008:1006
 `define ANM_JOB_CM_SHIFT   1012:1009

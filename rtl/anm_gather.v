@@ -14,7 +14,7 @@ module anm_gather (
     input  wire                       rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the look, cap, base and stride fields are used here
-    input  wire [     `ANM_JOB_W-1:0] job_cfg,
+    input  wire [`ANM_JOB_BASE_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       job_clear,
     input  wire                       unwind,

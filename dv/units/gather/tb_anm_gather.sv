@@ -5,7 +5,7 @@ module tb_anm_gather;
   logic clk = 0;
   always #1 clk = ~clk;
   logic rst_n = 0;
-  logic [`ANM_JOB_W-1:0] job_cfg = '0;
+  logic [`ANM_JOB_BASE_W-1:0] job_cfg = '0;
   logic job_clear = 0, unwind = 0;
   logic pk_valid = 0, pk_frame_end = 0, pk_noise_zero = 0, pk_cut_zero = 0;
   logic [8:0] pk_row = 0; logic [9:0] pk_col = 0; logic [3:0] pk_mask = 0; logic [2:0] pk_npart = 0;
