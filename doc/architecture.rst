@@ -144,7 +144,11 @@ winsum running sums (a three-input add), the os insert and delete, and the AXI
 credit counters. Everything else is pipelined for about two 32-bit adds a stage:
 the integ squares and adder tree, the T*Z products as partial products over
 several stages, the compares, the rank select and sum tree over up to 64 ranked
-entries, the log2 table and one quotient bit per divider stage.
+entries, the log2 table and one quotient bit per divider stage. The last five
+partial sums of the os sum tree are reduced in carry-save form, so that its
+stage holds no carry chain and only the final stage makes one add. Two
+ripple adds of 37 bits in one stage had missed the clock by 10 ps in
+``make synth``.
 
 The os window spans at most 2*32+2*4+1 = 73 cells. It is kept sorted with one
 insert (the new leading cell) and one delete (the oldest, found by its position
@@ -421,7 +425,7 @@ simulator checks it at full size.
      - Three clients, 4 outstanding bursts, pools of 8 and 4 beats, bursts of
        up to 4 beats (2 for the clutter client), runs of 1 to 7 beats; the
        cover reaches the limit with all three IDs outstanding
-     - 122 s
+     - 122 to 192 s
    * - formal-axi_rd-wide
      - The same
      - Unbounded, k-induction of depth 2
@@ -438,9 +442,9 @@ simulator checks it at full size.
      - Every job ends within the bound of the interface specification
        (section Job-end bound), for DONE, CONFIG, BUS, ABORTED and TIMEOUT
      - Unbounded, k-induction of depth 4 (depth 3 for DONE)
-     - MAX_RANGE 4, MAX_DOPPLER 3, copy of 32 and 64 entries, C = 2, A = 4,
-       E = 4 and a drain of 4 cycles
-     - 174 s
+     - MAX_RANGE 4, MAX_DOPPLER 3, copy of 32 and 64 entries, free clutter
+       mode, shift and bases, C = 2, A = 4, E = 4 and a drain of 4 cycles
+     - 136 s
    * - formal-winsum
      - Each running sum of one look equals the recomputed window sum, with
        guard exclusion, edge counts and censoring
@@ -455,10 +459,10 @@ simulator checks it at full size.
 
 The times were taken with the proofs pinned to two cores of a machine that was
 busy with other work, so they are upper figures. ``make formal`` runs the
-proofs side by side and took 155 s in all on two cores. The wide read-master
+proofs side by side and took 274 s in all on two cores. The wide read-master
 proof is kept out of ``make formal`` for its run time. At the shipped limit of
 16 bursts the induction step of the read-master proof did not finish within 45
-minutes, although its cover reaches 16 bursts outstanding with both clients
+minutes, although its cover reaches 16 bursts outstanding with all clients
 delivering.
 
 Two limits of the proofs are worth knowing. The row buffer proof tracks which
