@@ -38,17 +38,27 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Two units get a larger core. The threshold table of anm_regs sits in two
+# Three units get a larger core. The threshold table of anm_regs sits in two
 # 166.6 um tall macros, taller than the side of a square core at 40%. In
 # anm_gather the four register files of the detection queue have pins inside
 # the span of their own supply rails, and at 40% the router left spacing
-# faults at two of them; at 35% it routes them clean.
+# faults at two of them; at 35% it routes them clean. anm_ctl is small but
+# takes the whole job word, about 1,600 pins, which do not fit around a
+# square core at 40%.
 ifeq ($(DESIGN_NAME),anm_regs)
   export CORE_UTILIZATION = 30
 endif
 ifeq ($(DESIGN_NAME),anm_gather)
   export CORE_UTILIZATION = 35
 endif
+ifeq ($(DESIGN_NAME),anm_ctl)
+  export CORE_UTILIZATION = 20
+endif
+
+# Hold is repaired to 10 ps above zero, because detailed routing takes a few
+# picoseconds off the hold slack that repair saw at global routing, which
+# left the BC corner of anm_peak at -0.4 ps
+export HOLD_SLACK_MARGIN = 10
 
 # The reset fans out to every control register and is buffered only at
 # placement, so the floorplan repair leaves it untimed
