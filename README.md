@@ -4,20 +4,29 @@ Anemone-CFAR is the detection processor of a 4D imaging-radar SoC. It reads up
 to four looks of a 192-channel radar cube over AXI4, integrates each cell's
 channel power into a 32-bit map word, runs a two-dimensional CFAR with seven
 noise estimators and fusion across looks at one cell a cycle, and writes power
-maps, 32-byte detection records and per-look channel snapshots. Software drives
-it through an APB4 register file with a four-deep job queue.
+maps, 32-byte detection records and per-look channel snapshots. A clutter map
+in memory keeps each cell's average power over earlier frames and adds a
+clutter-map test to the spatial one. Software drives it through an APB4
+register file with a four-deep job queue.
 
 ```
-        APB                                                   AXI read         AXI write
-         |                                                      |  ^               ^
-       regs <--> ctl ------------ read runs ---------------> axi_rd             axi_wr
-                                                          ID0 |   | ID1          ^   ^
-                          map read-back                       |    \__ gather __/    |
-             rowbuf <-----------------------------------------+          ^           |
-               ^   \                                           |          |      map words
-               |    scan columns -> winsum -> decide -> peak --+----------+           |
-               |               \--> os ------/                                        |
-               +------------------------------- integ <--- cube beats (ID0) ---------+
+        APB                                           AXI read                AXI write
+         |                                              |  ^                      ^
+       regs <--> ctl ------ fill and read-back runs --> axi_rd                 axi_wr
+                                                  ID0 |  ID1 |  ID2 |         ^   ^   ^
+                                                      |      |      v         |   |   |
+                     map read-back beats              |      |     cmap ------+   |   |
+             rowbuf <---------------------------------+      |     ^  |           |   |
+               ^   \                                         |     |  | clutter   |   |
+               |    scan columns -> winsum ------------------|-----+  | tests     |   |
+               |                \          \                 |        v           |   |
+               |                 \          +------------------> decide -> peak   |   |
+               |                  \--> os -------------------|----^         |     |   |
+               |                                             +-----> gather <+----+   |
+               |                                                                      |
+               +----------------------------------- integ <--- cube beats (ID0)       |
+                                                      |                               |
+                                                      +------------ map words --------+
 ```
 
 ## Features
@@ -35,6 +44,10 @@ it through an APB4 register file with a four-deep job queue.
   parabolic offsets in range and Doppler and SNR in Q8.8 dB.
 - A detection cap with an overflow flag; the record count rises only on write
   responses.
+- Clutter-map CFAR across frames: a 64-bit average per cell and look in
+  memory, five modes (Off, Init, Learn, Detect, Alone) with a weight of 2^-s
+  for s from 1 to 8, a per-look and a pooled clutter test, exact updates in
+  place or into a separate map, and prefetch through a third read ID.
 - Error capture (SLVERR, DECERR and EXOKAY), abort, watchdog and unwinding:
   a job ends only once every AXI transaction it issued has completed.
 
@@ -106,18 +119,21 @@ random read-data stalls.
 | Integration rate, packed rows (range stride 768) | `make test` (case throughput_packed) | 7.09 | at least 6.8 |
 | Integration rate, one cell a run, cells crossing 4 KB | `make test` (case throughput_cell_runs) | 7.04 | at least 6.8 |
 | Integration rate, one look at R = 512, D = 256 | `make test-full-frame` | 7.96 | at least 6.8 |
+| Integration rate, four looks in clutter Detect mode, packed rows | `make test` (case cm_throughput_detect) | 7.06 | at least 6.8 |
 | False-alarm rate over 10^7 homogeneous cells, design 1e-4, N = 16, noise mean 2^10 | `make targets` (in `make test`) | CA +0.2%, GO +2.1%, SO -1.7%, OS -1.9% | within 10% |
 | CA detection probability, Swerling 1, N = 16, 5 to 20 dB | `make targets` | largest difference 0.0013 | within 0.02 of the closed form |
 | Two-look AND fusion detection probability | `make targets` | largest difference 0.0016 | within 0.02 of the product form |
+| Clutter test false-alarm rate over 2x10^7 steady-state cell-frames, design 1e-4, noise mean 2^10 | `make targets` | s = 3: +2.0%, s = 5: +2.7% of Nitzberg's product | within 10% |
+| Clutter test detection probability, Swerling 1, 5 to 20 dB, s = 3 and 5 | `make targets` | largest difference 0.0034 | within 0.02 of the product at T/(1+S) |
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
-| Top-level cases | `make test` | 76 cases and 18 random seeds (210 jobs), each from unknown and from random start state, all pass | all pass |
+| Top-level cases | `make test` | 97 cases and 18 random seeds (212 jobs, 77 of them with the clutter map on), each from unknown and from random start state, all pass | all pass |
 | Constrained-random regression | `make random-long` | seeds 1001 to 1100, 1,107 jobs, 100 of 100 pass, 17 minutes at two jobs | all pass |
 | Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,615 checks; generation 17 s, simulation 101 s | pass |
-| Line and branch coverage of `rtl/` | `make coverage` | lines 99.7% (2,247 of 2,253), branches 99.7% (788 of 790); every unit at least 96%; 117 of 117 cover points hit | 90% of each, every cover point hit |
+| Line and branch coverage of `rtl/` | `make coverage` | lines 99.9% (2,686 of 2,688), branches 100% (912 of 912); every unit at least 99.3%, `anm_cmap` 100%; 142 of 142 cover points hit | 90% of each, every cover point hit |
 | Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22` | 27 of 30 killed, M22 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
 | Layout of every unit at 320 MHz | `make pnr` | 11 of 11 units routed, 0 DRC, 0 unrouted nets; worst setup +246 ps (`anm_ctl`, WC), worst hold +0.6 ps (`anm_winsum`, BC); 698 s for the layouts on 6 cores | every net routed, no DRC, no negative slack at WC and BC |
 | Equivalence of each routed netlist with its RTL | `make pnr` | 11 of 11 proved | proved |
-| Whole design at the slow corner against 3,125 ps (490,798 cells, 163,276 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +5.7 ps on the timed netlist, +76 ps on the layout estimate | no negative slack |
+| Whole design at the slow corner against 3,125 ps (543,914 cells, 179,582 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +27.5 ps on the timed netlist, +77 ps on the layout estimate | no negative slack |
 | Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (427 checks), every control output known in and after reset, 25 s | pass |
 | CI on two cores, from a clean clone with an empty HOME | `.ci/run` (`make ci`) | 16 min 5 s wall: lint 12 s, elab 0.4 s, test 705 s, coverage 2 s, formal 138 s, mutants-ci 103 s | about 30 minutes |
 
