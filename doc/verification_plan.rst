@@ -133,8 +133,8 @@ feature of the interface specification. Every case also runs every checker in
      - cg_job (estimator bins)
    * - Fusion, k-of-L and pooled
      - ca_two_look, ca_rows_and_looks, ca_saturating_map, est_pooled,
-       dir_wide_ca_pooled, dir_wide_go_kofl, est_pooled_one_look, random
-       seeds
+       dir_wide_ca_pooled, dir_wide_go_kofl, est_pooled_one_look,
+       est_wca_pooled_one_look, random seeds
      -
      -
      - cg_job (estimator by looks by fusion)
@@ -149,7 +149,8 @@ feature of the interface specification. Every case also runs every checker in
      -
      - c_roff_*, c_doff_*
    * - SNR field and its zero cases
-     - ca_snr_looks, ca_zero_cells
+     - ca_snr_looks, ca_zero_cells, cm_alone_zero_cut (a zero CUT declared
+       in Alone at Tc = 0 under a noisy window)
      -
      -
      - c_snr_*

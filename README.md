@@ -55,16 +55,18 @@ The interface specification is `doc/interface.rst`, the design is explained in
 `doc/architecture.rst`, and `doc/design_review.rst` keeps the review findings
 with the tests that cover them. Software includes `sw/anm_cfar_regs.h`.
 
-## Release 1.0
+## Release 1.1
 
-This revision is release 1.0. Every feature of the interface specification is
-built and runs at the top level, the release checks of `make pnr` pass on it
-(every unit routed with no DRC violation and no negative slack at the slow and
-fast corners, each routed netlist proved equal to its RTL, and the synthesized
-netlist passing a top-level case from unknown state), and CI runs lint,
-elaboration, the tests, coverage, the proofs and the whole planted-fault table.
-No known issue corrupts data or hangs the block. The known issues below are
-limits of the verification and thin timing margins.
+This revision is release 1.1, release 1.0 with the clutter-map CFAR added.
+Every feature of the interface specification is built and runs at the top
+level, the release checks of `make pnr` pass on it (every unit routed with no
+DRC violation and no negative slack at the slow and fast corners, each routed
+netlist proved equal to its RTL, the whole design synthesized with no negative
+slack, and the synthesized netlist passing a top-level case from unknown
+state), and CI runs lint, elaboration, the tests, coverage, the proofs and the
+whole planted-fault table. No known issue corrupts data or hangs the block.
+The known issues below are limits of the verification and thin timing
+margins.
 
 ## Layout
 
@@ -131,8 +133,8 @@ random read-data stalls.
 | Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,615 checks; generation 17 s, simulation 101 s | pass |
 | Line and branch coverage of `rtl/` | `make coverage` | lines 99.9% (2,686 of 2,688), branches 100% (912 of 912); every unit at least 99.3%, `anm_cmap` 100%; 142 of 142 cover points hit | 90% of each, every cover point hit |
 | Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22` | 27 of 30 killed, M22 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
-| Layout of every unit at 320 MHz | `make pnr` | 11 of 11 units routed, 0 DRC, 0 unrouted nets; worst setup +246 ps (`anm_ctl`, WC), worst hold +0.6 ps (`anm_winsum`, BC); 698 s for the layouts on 6 cores | every net routed, no DRC, no negative slack at WC and BC |
-| Equivalence of each routed netlist with its RTL | `make pnr` | 11 of 11 proved | proved |
+| Layout of every unit at 320 MHz | `make pnr`, `make pnr-unit` | 12 of 12 units routed, 0 DRC, 0 unrouted nets; worst setup +266.9 ps (`anm_ctl`, WC), worst hold +6.3 ps (`anm_axi_rd`, BC); 1,667 s for the layouts on 6 cores | every net routed, no DRC, no negative slack at WC and BC |
+| Equivalence of each routed netlist with its RTL | `make pnr`, `make pnr-unit` | 12 of 12 proved | proved |
 | Whole design at the slow corner against 3,125 ps (543,914 cells, 179,582 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +27.5 ps on the timed netlist, +77 ps on the layout estimate | no negative slack |
 | Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (427 checks), every control output known in and after reset, 25 s | pass |
 | CI on two cores, from a clean clone with an empty HOME | `.ci/run` (`make ci`) | 16 min 5 s wall: lint 12 s, elab 0.4 s, test 705 s, coverage 2 s, formal 138 s, mutants-ci 103 s | about 30 minutes |
@@ -152,25 +154,32 @@ equal to its RTL.
 
 | Unit | Size | Cells | RAM macros | Area | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
-| `anm_winsum` | full | 142,840 | 0 | 20,340 | +687.8 | +4.0 | +1833.3 | +0.6 |
-| `anm_decide` | full | 94,223 | 1 | 17,484 | +362.1 | +23.5 | +1423.9 | +4.5 |
-| `anm_os` | `MAX_TR=4` | 41,244 | 0 | 6,478 | +890.0 | +23.7 | +1997.3 | +4.7 |
-| `anm_rowbuf` | full | 44,019 | 24 | 73,507 | +1455.5 | +14.2 | +1699.5 | +7.1 |
-| `anm_regs` | full | 25,367 | 2 | 10,465 | +904.0 | +24.2 | +1373.1 | +7.2 |
-| `anm_axi_rd` | full | 19,870 | 4 | 11,517 | +1334.4 | +20.6 | +1704.5 | +7.3 |
-| `anm_peak` | full | 28,327 | 0 | 4,149 | +974.3 | +25.1 | +1807.0 | +4.8 |
-| `anm_axi_wr` | full | 17,868 | 9 | 4,602 | +1372.7 | +18.5 | +1699.7 | +4.0 |
-| `anm_gather` | full | 11,041 | 4 | 2,733 | +649.9 | +13.6 | +1660.6 | +2.7 |
-| `anm_integ` | full | 10,451 | 0 | 1,360 | +701.0 | +23.2 | +1733.9 | +7.0 |
-| `anm_ctl` | full | 4,557 | 0 | 566 | +246.3 | +17.4 | +1349.2 | +5.4 |
+| `anm_winsum` | full | 152,372 | 0 | 20,952 | +703.8 | +21.7 | +1865.5 | +8.8 |
+| `anm_decide` | full | 101,179 | 1 | 18,022 | +396.3 | +12.0 | +1434.3 | +7.9 |
+| `anm_cmap` | full | 49,281 | 32 | 14,402 | +699.1 | +17.1 | +1714.0 | +7.9 |
+| `anm_rowbuf` | full | 48,357 | 24 | 73,881 | +1243.5 | +19.4 | +1599.9 | +7.7 |
+| `anm_os` | `MAX_TR=4` | 43,461 | 0 | 6,691 | +940.8 | +33.4 | +2030.2 | +8.4 |
+| `anm_regs` | full | 34,010 | 2 | 11,672 | +683.0 | +31.6 | +1269.3 | +11.5 |
+| `anm_peak` | full | 31,358 | 0 | 4,374 | +974.2 | +13.2 | +1767.3 | +8.1 |
+| `anm_axi_wr` | full | 23,934 | 13 | 6,408 | +1440.2 | +19.8 | +1709.3 | +7.7 |
+| `anm_axi_rd` | full | 23,397 | 4 | 11,959 | +1387.3 | +23.0 | +1661.6 | +6.3 |
+| `anm_gather` | full | 11,134 | 4 | 2,746 | +650.3 | +25.0 | +1660.4 | +10.1 |
+| `anm_integ` | full | 10,465 | 0 | 1,364 | +713.0 | +36.6 | +1730.9 | +11.6 |
+| `anm_ctl` | full | 4,818 | 0 | 591 | +266.9 | +23.5 | +1362.0 | +9.9 |
+
+Hold is repaired to a margin of 10 ps, so every unit keeps at least 6 ps of
+hold slack at the fast corner. `anm_ctl` is laid out at 20% utilization,
+because it takes the whole job word and its pins do not fit around a smaller
+core.
 
 `anm_os` is laid out at `MAX_TR=4` (about 38,000 cells after synthesis),
 because at the full size of 32 training cells a side it is about 152,000
-cells, above the 40,000 at which a unit is laid out reduced. At full size it
-was also routed once outside `make pnr`, with
+cells, above the 40,000 at which a unit is laid out reduced. At full size the
+select of release 1.0 was also routed once outside `make pnr`, with
 `make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` (161,731 cells, WC setup
-+498 ps, hold +21 ps, BC hold +4 ps, 0 DRC, proved). `anm_winsum` and
-`anm_decide` are above 40,000 cells too but have no size parameter, so they are
++498 ps, hold +21 ps, BC hold +4 ps, 0 DRC, proved); the carry-save sum stage
+of this release was not laid out at full size. `anm_winsum`, `anm_decide` and
+`anm_cmap` are above 40,000 cells too but have no size parameter, so they are
 laid out at full size as units of their own. No layout of the whole top was
 run.
 
@@ -178,11 +187,14 @@ run.
 
 | Issue | Reason |
 |---|---|
-| Layout is unit by unit, with no layout of the whole top, and `anm_os` is laid out at `MAX_TR=4` | The top is about 490,000 cells. The wires between units are covered only by the port budgets of the SDC (20% of the cycle on each side) |
-| Thin timing margins: the whole design meets the clock by 5.7 ps on the timed netlist (`make synth`), and the BC hold slack of `anm_winsum` is +0.6 ps and of `anm_gather` +2.7 ps (`make pnr`) | The worst synthesis path is the sorted-window sum (`anm_os` select); the unit layouts meet setup with at least 246 ps |
-| The read-master proof is unbounded at 4 and at 8 outstanding bursts, not at the shipped 16 | At 16 the induction step did not finish within 45 minutes; the cover reaches 16 outstanding with both clients delivering, and the bound checker runs at 16 in every simulation |
-| The DONE bound of the sequencer is proved against fixed response times (C = 2, A = 4, E = 4 and a drain of 4 cycles) | Other response times are checked against the same formula by the sequencer's checker in simulation only |
+| Layout is unit by unit, with no layout of the whole top, and `anm_os` is laid out at `MAX_TR=4` | The top is about 544,000 cells. The wires between units are covered only by the port budgets of the SDC (20% of the cycle on each side) |
+| The carry-save sum stage of the `anm_os` select has not been laid out at full size (`MAX_TR=32`) | Only the `MAX_TR=4` layout of `make pnr` was run on it; the full-size synthesis meets the clock with it |
+| Thin timing margins: the whole design meets the clock by 27.5 ps on the timed netlist (`make synth`), and `anm_ctl` by 22 ps in its own synthesis | The worst synthesis path is now in the weighted estimator of `anm_decide`; the unit layouts meet setup with at least 266 ps |
+| The read-master proof is unbounded at 4 and at 8 outstanding bursts, not at the shipped 16, and the proof at 8 (`make formal-axi_rd-wide`) now takes 537 s of its 900 s limit | At 16 the induction step did not finish within 45 minutes; the cover reaches 16 outstanding with all three clients delivering, and the bound checker runs at 16 in every simulation |
+| The DONE bound of the sequencer is proved against fixed response times (C = 2, A = 4, E = 4 and a drain of 4 cycles) | Other response times, clutter traffic included, are checked against the same formula by the sequencer's checker in simulation only |
 | The row-buffer proof tracks slot ownership, not the data in the slots | Data through the row buffer is checked by the top-level cases |
 | Three rows of the specification's table of requests that meet are not hit at their exact cycle: PUSH to a full queue in the cycle the head job starts, ABORT during the config check, and watchdog expiry in the cycle the frame completes | The cycle is not visible at the ports, so the cases cover the cycles around it |
-| In the random regression the read latency is fixed within a job and changes only between steps, and the CI jobs write about 1.7 records each | The memory model sets latency per case; the long regression writes 6.7 records a job |
+| In the random regression the read latency is fixed within a job and changes only between steps, and the CI jobs write about 1.7 records each; clutter Detect jobs in the CI seeds give few records | The memory model sets latency per case; the long regression writes more records a job, every clutter word of every job is compared, and the directed `cm_*` cases check Detect decisions |
+| The clutter checker proves that `cm_room` never rises early, not that it rises as soon as it could | A late `cm_room` only slows the scan; the Detect throughput case measures the rate |
+| `anm_axi_wr` has no testbench of its own, so its clutter source is checked by its bound checker and the top-level cases only | The clutter write path is compared word by word in every `cm_*` case, with backpressure and errors |
 | The gate-level run is zero-delay and samples the outputs once a cycle | Timing is left to the layout's static analysis |
