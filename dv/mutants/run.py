@@ -66,24 +66,34 @@ def run_row(row, files, work: Path, limit: int, first):
     error = build_error(root)
     if error:
         return row["id"], "build-error", error
+    # The output goes straight to the row's log, because a planted fault can
+    # make a testbench report an error every cycle, far more than fits in memory
+    log_path = work / f"{row['id']}.log"
     try:
-        test = subprocess.run(
-            ["make", "--no-print-directory", row["test"], f"MUTANT_FIRST={first.get(row['id'], '')}"],
-            cwd=root,
-            capture_output=True,
-            text=True,
-            timeout=limit,
-        )
+        with open(log_path, "w") as log_file:
+            test = subprocess.run(
+                ["make", "--no-print-directory", row["test"],
+                 f"MUTANT_FIRST={first.get(row['id'], '')}"],
+                cwd=root,
+                stdout=log_file,
+                stderr=subprocess.STDOUT,
+                timeout=limit,
+            )
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
     finally:
         shutil.rmtree(root / "build" / "sim-cache", ignore_errors=True)
-    log = (test.stdout + test.stderr).splitlines()
-    (work / f"{row['id']}.log").write_text("\n".join(log) + "\n")
-    if any("No rule to make target" in line for line in log):
+    missing = False
+    last = ""
+    with open(log_path, errors="replace") as handle:
+        for line in handle:
+            missing = missing or "No rule to make target" in line
+            if line.strip():
+                last = line.rstrip("\n")
+    if missing:
         return row["id"], "build-error", "test target missing"
     status = "killed" if test.returncode != 0 else "survived"
-    return row["id"], status, log[-1] if log else ""
+    return row["id"], status, last
 
 
 def build_error(root: Path) -> str:
