@@ -141,8 +141,9 @@ module tb_anm_axi_rd;
     if (ok) begin
       passed++;
     end else begin
+      // Only the first failures are printed, the count stays exact
       failed++;
-      $error("FAIL %s", what);
+      if (failed <= 50) $error("FAIL %s", what);
     end
   endfunction
 
