@@ -83,17 +83,25 @@ def run_row(row, files, work: Path, limit: int, first):
         return row["id"], "timeout", ""
     finally:
         shutil.rmtree(root / "build" / "sim-cache", ignore_errors=True)
-    missing = False
-    last = ""
-    with open(log_path, errors="replace") as handle:
-        for line in handle:
-            missing = missing or "No rule to make target" in line
-            if line.strip():
-                last = line.rstrip("\n")
-    if missing:
+    head, tail = trim_log(log_path)
+    if "No rule to make target" in head or "No rule to make target" in tail:
         return row["id"], "build-error", "test target missing"
     status = "killed" if test.returncode != 0 else "survived"
-    return row["id"], status, last
+    lines = [line for line in tail.splitlines() if line.strip()]
+    return row["id"], status, lines[-1] if lines else ""
+
+
+def trim_log(path: Path, keep_head: int = 1 << 21, keep_tail: int = 1 << 16):
+    """Cut a long log down to its first and last bytes; return both parts."""
+    size = path.stat().st_size
+    with open(path, "rb") as handle:
+        head = handle.read(keep_head)
+        handle.seek(max(size - keep_tail, 0))
+        tail = handle.read()
+    if size > keep_head + keep_tail:
+        cut = f"\n... {size - keep_head - keep_tail} bytes left out ...\n".encode()
+        path.write_bytes(head + cut + tail)
+    return head.decode(errors="replace"), tail.decode(errors="replace")
 
 
 def build_error(root: Path) -> str:
