@@ -129,15 +129,15 @@ random read-data stalls.
 | Clutter test detection probability, Swerling 1, 5 to 20 dB, s = 3 and 5 | `make targets` | largest difference 0.0034 | within 0.02 of the product at T/(1+S) |
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
 | Top-level cases | `make test` | 97 cases and 18 random seeds (212 jobs, 77 of them with the clutter map on), each from unknown and from random start state, all pass | all pass |
-| Constrained-random regression | `make random-long` | seeds 1001 to 1100, 1,107 jobs, 100 of 100 pass, 17 minutes at two jobs | all pass |
-| Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,615 checks; generation 17 s, simulation 101 s | pass |
+| Constrained-random regression | `make random-long` | seeds 1001 to 1100 with clutter map chains in 60% of the cases, 100 of 100 pass | all pass |
+| Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,633 checks, 7.96 samples a cycle; generation 37 s, simulation 363 s on a busy machine | pass |
 | Line and branch coverage of `rtl/` | `make coverage` | lines 99.9% (2,686 of 2,688), branches 100% (912 of 912); every unit at least 99.3%, `anm_cmap` 100%; 142 of 142 cover points hit | 90% of each, every cover point hit |
-| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22` | 27 of 30 killed, M22 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
+| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22` | 43 of 46 killed (the 16 rows M31 to M46 drawn from the lines new or changed for the clutter map all killed), M22 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
 | Layout of every unit at 320 MHz | `make pnr`, `make pnr-unit` | 12 of 12 units routed, 0 DRC, 0 unrouted nets; worst setup +266.9 ps (`anm_ctl`, WC), worst hold +6.3 ps (`anm_axi_rd`, BC); 1,667 s for the layouts on 6 cores | every net routed, no DRC, no negative slack at WC and BC |
 | Equivalence of each routed netlist with its RTL | `make pnr`, `make pnr-unit` | 12 of 12 proved | proved |
 | Whole design at the slow corner against 3,125 ps (543,914 cells, 179,582 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +27.5 ps on the timed netlist, +77 ps on the layout estimate | no negative slack |
-| Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (427 checks), every control output known in and after reset, 25 s | pass |
-| CI on two cores, from a clean clone with an empty HOME | `.ci/run` (`make ci`) | 16 min 5 s wall: lint 12 s, elab 0.4 s, test 705 s, coverage 2 s, formal 138 s, mutants-ci 103 s | about 30 minutes |
+| Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (445 checks), every control output known in and after reset, 25 s | pass |
+| CI on two cores, from a clean clone with an empty HOME | `.ci/run` (`make ci`) pinned to two cores with `taskset` | 63 min 19 s wall: lint 25 s, elab 1 s, test 2,500 s, coverage 7 s, formal 385 s, mutants-ci 881 s | about 30 minutes |
 
 At 7.09 samples a cycle the default two-look frame of 50.3 million samples
 takes 7.1 million cycles, 22 ms at 320 MHz, against the 30 ms budget.
@@ -197,4 +197,5 @@ run.
 | In the random regression the read latency is fixed within a job and changes only between steps, and the CI jobs write about 1.7 records each; clutter Detect jobs in the CI seeds give few records | The memory model sets latency per case; the long regression writes more records a job, every clutter word of every job is compared, and the directed `cm_*` cases check Detect decisions |
 | The clutter checker proves that `cm_room` never rises early, not that it rises as soon as it could | A late `cm_room` only slows the scan; the Detect throughput case measures the rate |
 | `anm_axi_wr` has no testbench of its own, so its clutter source is checked by its bound checker and the top-level cases only | The clutter write path is compared word by word in every `cm_*` case, with backpressure and errors |
+| CI takes 63 minutes when pinned to two cores, against the aim of about 30 | Measured the same way, the test step of release 1.0 takes 1,656 s for its top-level runs in the simulator, against 1,988 s now, so the 705 s stated for release 1.0 was not a pinned figure; the clutter cases add about a fifth. On the eight cores of the machines at hand CI runs each step with eight jobs |
 | The gate-level run is zero-delay and samples the outputs once a cycle | Timing is left to the layout's static analysis |
