@@ -197,5 +197,5 @@ run.
 | In the random regression the read latency is fixed within a job and changes only between steps, and the CI jobs write about 1.7 records each; clutter Detect jobs in the CI seeds give few records | The memory model sets latency per case; the long regression writes more records a job, every clutter word of every job is compared, and the directed `cm_*` cases check Detect decisions |
 | The clutter checker proves that `cm_room` never rises early, not that it rises as soon as it could | A late `cm_room` only slows the scan; the Detect throughput case measures the rate |
 | `anm_axi_wr` has no testbench of its own, so its clutter source is checked by its bound checker and the top-level cases only | The clutter write path is compared word by word in every `cm_*` case, with backpressure and errors |
-| CI takes 63 minutes when pinned to two cores, against the aim of about 30 | Measured the same way, the test step of release 1.0 takes 1,656 s for its top-level runs in the simulator, against 1,988 s now, so the 705 s stated for release 1.0 was not a pinned figure; the clutter cases add about a fifth. On the eight cores of the machines at hand CI runs each step with eight jobs |
+| CI takes 63 minutes when pinned to two cores, against the aim of about 30 | Measured the same way, the release 1.0 tree takes 1,656 s for its top-level runs in the simulator against 1,988 s now, so the clutter cases add about a fifth, and the 705 s once stated for the whole test step of release 1.0 cannot be compared with this figure. On the eight cores of the machines at hand CI runs each step with eight jobs |
 | The gate-level run is zero-delay and samples the outputs once a cycle | Timing is left to the layout's static analysis |
