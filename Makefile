@@ -85,6 +85,7 @@ TEST_TARGETS := $(TOP_TESTS) $(UNIT_TESTS) $(MODEL_TESTS)
 test:
 	@rm -rf $(RESULTS) $(TOP_CASES) $(VLT_TOP_RUNS) $(VLT_UNIT_RUNS)
 	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -k top-generate || true
 	@$(MAKE) --no-print-directory -k $(addprefix $(RESULTS)/,$(addsuffix .status,$(TEST_TARGETS))) || true
 	@$(PYTHON) dv/scripts/summarize.py --targets $(RESULTS) $(TEST_TARGETS)
 

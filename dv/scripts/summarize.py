@@ -41,6 +41,15 @@ def log_tail(path: Path, count: int):
     return path.read_text(errors="replace").splitlines()[-count:]
 
 
+def inner_failures(path: Path):
+    """The failed line of a nested summary in a log, so that the last lines
+    of an outer summary name the failing cases too."""
+    if not path.exists():
+        return ""
+    lines = [line for line in path.read_text(errors="replace").splitlines() if line.startswith("failed: ")]
+    return f" ({lines[-1][len('failed: '):]})" if lines else ""
+
+
 def target_result(results: Path, name: str):
     status_file = results / f"{name}.status"
     status = status_file.read_text().strip() if status_file.exists() else "missing"
@@ -95,6 +104,7 @@ def main() -> int:
         return 1
 
     passed = failed = known = 0
+    failures = []
     for name in args.names:
         if args.targets:
             ok, detail, log_file = target_result(args.targets, name)
@@ -116,9 +126,12 @@ def main() -> int:
             for line in log_tail(log_file, 15):
                 print(f"    {line}")
             print(f"{name}: {detail}")
+            failures.append(name + inner_failures(log_file))
     if not args.names:
         print("no tests were listed")
         failed += 1
+    if failures:
+        print("failed: " + ", ".join(failures))
     tail = f", {known} known issues" if known else ""
     print(f"{passed} passed, {failed} failed{tail}")
     return 1 if failed else 0

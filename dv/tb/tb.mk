@@ -31,6 +31,12 @@ $(TOP_CASES)/%/generated: $(TOP_CASE_DIR)/%.json $(MODEL_DEPS)
 
 .PRECIOUS: $(TOP_CASES)/%/generated
 
+# make test generates every case here first, because its two top-level
+# targets run as separate make processes and would otherwise both write the
+# folder of a case at the same time
+.PHONY: top-generate
+top-generate: $$(addprefix $(TOP_CASES)/,$$(addsuffix /generated,$$(TOP_CASE_NAMES)))
+
 # $(call top_case,NAME,OUTDIR,SIMULATION): run a generated case and record the result
 define top_case
 	@rm -rf $(2)
