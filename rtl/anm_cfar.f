@@ -16,6 +16,9 @@ rtl/anm_winsum_arm.v
 rtl/anm_winsum_look.v
 rtl/anm_winsum.v
 rtl/anm_os_pair_sum.v
+rtl/anm_os_arms.v
+rtl/anm_os_sort.v
+rtl/anm_os_split.v
 rtl/anm_os_window.v
 rtl/anm_os_select.v
 rtl/anm_os.v

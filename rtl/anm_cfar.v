@@ -516,6 +516,9 @@ module anm_cfar #(
       .sc_lead_col  (sc_lead_col),
       .sc_lead_valid(sc_lead_valid),
       .sc_lead_data (sc_lead_data),
+      .sc_col_data  (sc_col_data),
+      .sc_arm_a_mask(sc_arm_a_mask),
+      .sc_arm_b_mask(sc_arm_b_mask),
       .os_look      (os_look)
   );
 

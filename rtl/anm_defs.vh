@@ -55,7 +55,7 @@
 `define ANM_DCNT_W         4
 `define ANM_NIDX_W         7
 `define ANM_PIDX_W         9
-`define ANM_CMLD_W         38
+`define ANM_CMLD_W         39
 `define ANM_SNR_P_W        34
 `define ANM_SNR_N_W        9
 `define ANM_SNR_Z_W        41
@@ -80,50 +80,52 @@
 `define ANM_KP_W           7
 
 // Estimators
-`define ANM_EST_W          3
-`define ANM_EST_CA         3'd0
-`define ANM_EST_GO         3'd1
-`define ANM_EST_SO         3'd2
-`define ANM_EST_WCA        3'd3
-`define ANM_EST_CC         3'd4
-`define ANM_EST_OS         3'd5
-`define ANM_EST_CMLD       3'd6
+`define ANM_EST_W          4
+`define ANM_EST_CA         4'd0
+`define ANM_EST_GO         4'd1
+`define ANM_EST_SO         4'd2
+`define ANM_EST_WCA        4'd3
+`define ANM_EST_CC         4'd4
+`define ANM_EST_OS         4'd5
+`define ANM_EST_CMLD       4'd6
+`define ANM_EST_OS2D       4'd7
+`define ANM_EST_CMLD2D     4'd8
 
 // Job word fields (active job shadow, regs to every unit)
 `define ANM_JOB_LOOKS      2:0
-`define ANM_JOB_EST        5:3
-`define ANM_JOB_FUSE_K     8:6
-`define ANM_JOB_POOLED     9
-`define ANM_JOB_FILTER     10
-`define ANM_JOB_RANGE      20:11
-`define ANM_JOB_DOPPLER    29:21
-`define ANM_JOB_TR         35:30
-`define ANM_JOB_GR         38:36
-`define ANM_JOB_TD         42:39
-`define ANM_JOB_GD         44:43
-`define ANM_JOB_SHIFT      49:45
-`define ANM_JOB_CENSOR     81:50
-`define ANM_JOB_OSK        88:82
-`define ANM_JOB_WA         104:89
-`define ANM_JOB_WB         120:105
-`define ANM_JOB_CAP        133:121
-`define ANM_JOB_TROW       138:134
-`define ANM_JOB_PREGION    141:139
-`define ANM_JOB_TAG        157:142
-`define ANM_JOB_REC_BASE   197:158
-`define ANM_JOB_SNAP_BASE  237:198
-`define ANM_JOB_CHMASK     429:238
-`define ANM_JOB_LOOK_LSB   430
+`define ANM_JOB_EST        6:3
+`define ANM_JOB_FUSE_K     9:7
+`define ANM_JOB_POOLED     10
+`define ANM_JOB_FILTER     11
+`define ANM_JOB_RANGE      21:12
+`define ANM_JOB_DOPPLER    30:22
+`define ANM_JOB_TR         36:31
+`define ANM_JOB_GR         39:37
+`define ANM_JOB_TD         43:40
+`define ANM_JOB_GD         45:44
+`define ANM_JOB_SHIFT      50:46
+`define ANM_JOB_CENSOR     82:51
+`define ANM_JOB_OSK        89:83
+`define ANM_JOB_WA         105:90
+`define ANM_JOB_WB         121:106
+`define ANM_JOB_CAP        134:122
+`define ANM_JOB_TROW       139:135
+`define ANM_JOB_PREGION    142:140
+`define ANM_JOB_TAG        158:143
+`define ANM_JOB_REC_BASE   198:159
+`define ANM_JOB_SNAP_BASE  238:199
+`define ANM_JOB_CHMASK     430:239
+`define ANM_JOB_LOOK_LSB   431
 `define ANM_JOB_LOOK_STRIDE 144
 // The job word up to the clutter map fields, for a unit that reads none of them
-`define ANM_JOB_BASE_W     1006
+`define ANM_JOB_BASE_W     1007
 // Clutter map fields follow the look fields
-`define ANM_JOB_CM_MODE    1008:1006
-`define ANM_JOB_CM_SHIFT   1012:1009
-`define ANM_JOB_CM_TC      1036:1013
-`define ANM_JOB_CM_LSB     1037
+`define ANM_JOB_CM_MODE    1009:1007
+`define ANM_JOB_CM_SHIFT   1013:1010
+`define ANM_JOB_CM_TC      1037:1014
+`define ANM_JOB_CM_LSB     1038
 `define ANM_JOB_CM_STRIDE  80
-`define ANM_JOB_W          1357
+`define ANM_JOB_W          1358
 // Per-look fields: job[`ANM_JOB_CUBE_BASE_LSB(l) +: `ANM_ADDR_W]
 `define ANM_JOB_CUBE_BASE_LSB(l) (`ANM_JOB_LOOK_LSB + (l) * `ANM_JOB_LOOK_STRIDE)
 `define ANM_JOB_DSTRIDE_LSB(l)   (`ANM_JOB_LOOK_LSB + (l) * `ANM_JOB_LOOK_STRIDE + 40)
@@ -185,7 +187,7 @@
 `define ANM_REG_CMAP_OUT_LO     16'h0008
 `define ANM_REG_CMAP_OUT_HI     16'h000C
 
-`define ANM_ID_VALUE            32'h414E_4D02
+`define ANM_ID_VALUE            32'h414E_4D03
 
 // CTRL bits (write-one actions, read as zero)
 `define ANM_CTRL_PUSH      0
@@ -257,7 +259,7 @@
 
 // Staging register fields
 `define ANM_JC_LOOKS       2:0
-`define ANM_JC_EST         6:4
+`define ANM_JC_EST         7:4
 `define ANM_JC_FUSE_K      10:8
 `define ANM_JC_POOLED      11
 `define ANM_JC_FILTER      12
@@ -349,11 +351,11 @@
 `define ANM_WS_NCB         351:348
 
 // os per-look bundle (os_look_*), look l at l*ANM_OS_LOOK_W
-`define ANM_OS_LOOK_W      84
+`define ANM_OS_LOOK_W      85
 `define ANM_OS_KTH         31:0
 `define ANM_OS_N           38:32
 `define ANM_OS_KP          45:39
-`define ANM_OS_SUM         83:46
+`define ANM_OS_SUM         84:46
 
 // Fixed latency from the scan step with lead column r+Gr+Tr to the
 // winsum and os bundles of CUT r (both present it in the same cycle)

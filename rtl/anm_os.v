@@ -2,9 +2,10 @@
 //
 // For every CUT of the scan we keep the range span around it sorted, one
 // window per look, and rank its training cells to give the k'-th smallest
-// value and the sum of the k' smallest, with n and k' for decide. The lead
-// stream is delayed on entry, where it is narrow, so that the bundle meets the
-// winsum bundle at the fixed cell latency.
+// value and the sum of the k' smallest, with n and k' for decide. The 2D
+// estimators also rank the Doppler words of the CUT column, which a sorting
+// network orders while the window steps. The bundle waits at the output, where
+// it is narrow, to meet the winsum bundle at the fixed cell latency.
 
 `include "anm_defs.vh"
 
@@ -15,7 +16,7 @@ module anm_os #(
     input  wire                                     clk,
     input  wire                                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the window and range fields are used here
+    // Only the window, range and estimator fields are used here
     input  wire [                   `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                     job_clear,
@@ -31,6 +32,9 @@ module anm_os #(
     input  wire [                   `ANM_COL_W-1:0] sc_lead_col,
     input  wire                                     sc_lead_valid,
     input  wire [              `ANM_LOOK_BUS_W-1:0] sc_lead_data,
+    input  wire [              `ANM_SCAN_BUS_W-1:0] sc_col_data,
+    input  wire [                   `ANM_SLOTS-1:0] sc_arm_a_mask,
+    input  wire [                   `ANM_SLOTS-1:0] sc_arm_b_mask,
     output wire [`ANM_MAX_LOOKS*`ANM_OS_LOOK_W-1:0] os_look
 );
 
@@ -42,22 +46,31 @@ module anm_os #(
   localparam SUM_W = `ANM_CMLD_W;
   localparam LOOK_W = `ANM_OS_LOOK_W;
   localparam SLOTS = 2 * MAX_TR + 2 * MAX_GR + 1;
-  localparam N_MAX = 2 * MAX_TR;
+  localparam MAX_T = 2 * `ANM_MAX_TD;
+  localparam T_W = $clog2(MAX_T + 1);
+  localparam N_MAX = 2 * MAX_TR + MAX_T;
   localparam INDEX_W = $clog2(N_MAX);
   localparam REL_W = COL_W + 1;
+  localparam ROWS = `ANM_SLOTS;
+  localparam KEY_W = WORD_W + 1;
 
   // Tags are columns modulo 128, which tells apart every cell of a span of at
   // most 73
   localparam TAG_W = 7;
 
-  // Stage plan: four entry stages, DELAY stages, two in the window, six in
-  // the select
-  localparam DELAY = `ANM_CELL_LATENCY - 12;
+  // Stage plan: the window steps from stage 2 and the select starts in
+  // stage 4, where n and k' are ready. The sorting network takes two layers
+  // a stage, so the Doppler words are sorted in the six cycles up to the
+  // select's stage 2. The select takes seven stages and the bundle waits
+  // OUT_DELAY more, where it is narrow.
+  localparam SORT_STAGES = 6;
+  localparam OUT_DELAY = `ANM_CELL_LATENCY - 11;
 
   // Lead bundle: first, lead valid, column, data
   localparam LEAD_W = 2 + COL_W + BUS_W;
 
   genvar look;
+  genvar word;
 
   // Job settings
   reg  [       TAG_W-1:0] span_reg;
@@ -67,6 +80,7 @@ module anm_os #(
   reg  [       COL_W-1:0] lead_start_reg;
   reg  [       COL_W-1:0] lag_end_reg;
   reg  [       CNT_W-1:0] arm_max_reg;
+  reg  [         T_W-1:0] doppler_count_reg;
 
   wire [             5:0] job_tr = job_cfg[`ANM_JOB_TR];
   wire [             2:0] job_gr = job_cfg[`ANM_JOB_GR];
@@ -75,29 +89,33 @@ module anm_os #(
   wire [       TAG_W-1:0] job_gr_tag = {4'd0, job_gr};
   wire [       COL_W-1:0] job_tr_col = {5'd0, job_tr};
   wire [       COL_W-1:0] job_gr_col = {8'd0, job_gr};
+  wire [  `ANM_EST_W-1:0] job_est = job_cfg[`ANM_JOB_EST];
+  wire [             3:0] job_td = job_cfg[`ANM_JOB_TD];
+  wire                    job_two_d = (job_est == `ANM_EST_OS2D) || (job_est == `ANM_EST_CMLD2D);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      span_reg       <= {TAG_W{1'b0}};
-      train_end_reg  <= {TAG_W{1'b0}};
-      guard_end_reg  <= {TAG_W{1'b0}};
-      cut_start_reg  <= {COL_W{1'b0}};
-      lead_start_reg <= {COL_W{1'b0}};
-      lag_end_reg    <= {COL_W{1'b0}};
-      arm_max_reg    <= {CNT_W{1'b0}};
+      span_reg          <= {TAG_W{1'b0}};
+      train_end_reg     <= {TAG_W{1'b0}};
+      guard_end_reg     <= {TAG_W{1'b0}};
+      cut_start_reg     <= {COL_W{1'b0}};
+      lead_start_reg    <= {COL_W{1'b0}};
+      lag_end_reg       <= {COL_W{1'b0}};
+      arm_max_reg       <= {CNT_W{1'b0}};
+      doppler_count_reg <= {T_W{1'b0}};
     end else if (job_clear) begin
-      span_reg       <= (job_tr_tag << 1) + (job_gr_tag << 1) + 7'd1;
-      train_end_reg  <= job_tr_tag;
-      guard_end_reg  <= job_tr_tag + (job_gr_tag << 1);
-      cut_start_reg  <= job_tr_col + job_gr_col;
-      lead_start_reg <= job_tr_col + (job_gr_col << 1);
-      lag_end_reg    <= {1'b0, job_range} - 11'd1 + job_tr_col;
-      arm_max_reg    <= {1'b0, job_tr};
+      span_reg          <= (job_tr_tag << 1) + (job_gr_tag << 1) + 7'd1;
+      train_end_reg     <= job_tr_tag;
+      guard_end_reg     <= job_tr_tag + (job_gr_tag << 1);
+      cut_start_reg     <= job_tr_col + job_gr_col;
+      lead_start_reg    <= job_tr_col + (job_gr_col << 1);
+      lag_end_reg       <= {1'b0, job_range} - 11'd1 + job_tr_col;
+      arm_max_reg       <= {1'b0, job_tr};
+      doppler_count_reg <= job_two_d ? {job_td, 1'b0} : {T_W{1'b0}};
     end
   end
 
-  // k' table. We keep n = 1 to N_MAX at n-1, because n = 0 always gives 0 and
-  // the table then has a power of two entries.
+  // k' table. We keep n = 1 to N_MAX at n-1, because n = 0 always gives 0.
   wire [INDEX_W-1:0] one_index = {{(INDEX_W - 1) {1'b0}}, 1'b1};
   wire [INDEX_W-1:0] kp_wr_index = kp_wr_addr[INDEX_W-1:0] - one_index;
   wire kp_wr_used = (kp_wr_addr != {`ANM_KP_ADDR_W{1'b0}}) &&
@@ -114,14 +132,6 @@ module anm_os #(
   // Stage 1: scan inputs
   reg              s1_valid_reg;
   reg [LEAD_W-1:0] s1_lead_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || job_clear) begin
-      s1_valid_reg <= 1'b0;
-    end else begin
-      s1_valid_reg <= sc_valid;
-    end
-  end
 
   always @(posedge clk) begin
     if (sc_valid) begin
@@ -145,7 +155,8 @@ module anm_os #(
     s2_lag_rel_reg  <= {1'b0, lag_end_reg} - {1'b0, s1_col};
   end
 
-  // Stage 3: n, the cells of both arms inside the map
+  // Stage 3: n, the range cells of both arms inside the map and the Doppler
+  // words of the 2D estimators
   wire s2_lead_none = s2_lead_rel_reg[REL_W-1];
   wire s2_lag_none = s2_lag_rel_reg[REL_W-1];
   wire s2_lead_full = (s2_lead_rel_reg >= {5'd0, arm_max_reg});
@@ -154,111 +165,110 @@ module anm_os #(
       s2_lead_none ? {CNT_W{1'b0}} : s2_lead_full ? arm_max_reg : s2_lead_rel_reg[CNT_W-1:0];
   wire [CNT_W-1:0] s2_lag_count =
       s2_lag_none ? {CNT_W{1'b0}} : s2_lag_full ? arm_max_reg : s2_lag_rel_reg[CNT_W-1:0];
+  wire [CNT_W-1:0] s2_count = {{(CNT_W - T_W) {1'b0}}, doppler_count_reg};
+  wire [TAG_W-1:0] s2_tag = s2_lead_reg[BUS_W+:TAG_W];
 
   reg s3_valid_reg;
-  reg [LEAD_W-1:0] s3_lead_reg;
+  reg [TAG_W-1:0] s3_tag_reg;
   reg s3_cut_reg;
   reg [CNT_W-1:0] s3_n_reg;
+  reg [CNT_W-1:0] s3_range_n_reg;
   reg [INDEX_W-1:0] s3_index_reg;
 
   always @(posedge clk) begin
-    s3_lead_reg <= s2_lead_reg;
-    s3_cut_reg  <= s2_cut_reg;
-    s3_n_reg    <= s2_lead_count + s2_lag_count;
-    s3_index_reg <= s2_lead_count[INDEX_W-1:0] + s2_lag_count[INDEX_W-1:0] - one_index;
+    s3_tag_reg <= s2_tag;
+    s3_cut_reg <= s2_cut_reg;
+    s3_n_reg <= s2_lead_count + s2_lag_count + s2_count;
+    s3_range_n_reg <= s2_lead_count + s2_lag_count;
+    s3_index_reg   <= s2_lead_count[INDEX_W-1:0] + s2_lag_count[INDEX_W-1:0] +
+        s2_count[INDEX_W-1:0] - one_index;
   end
 
-  // Stage 4: k' lookup
-  reg              s4_valid_reg;
-  reg [LEAD_W-1:0] s4_lead_reg;
-  reg              s4_cut_reg;
-  reg [ CNT_W-1:0] s4_n_reg;
-  reg [ CNT_W-1:0] s4_kp_reg;
+  // Stage 4: k' lookup. The table is not a power of two long, so the read
+  // decodes the entries it has rather than index past the end.
+  reg     [CNT_W-1:0] kp_read;
+  integer             entry;
 
-  always @(posedge clk) begin
-    s4_lead_reg <= s3_lead_reg;
-    s4_cut_reg  <= s3_cut_reg;
-    s4_n_reg    <= s3_n_reg;
-    s4_kp_reg   <= (s3_n_reg == {CNT_W{1'b0}}) ? {CNT_W{1'b0}} : kp_table_reg[s3_index_reg];
-  end
-
-  // Delay to the window
-  localparam SIDE_W = 1 + 2 * CNT_W;
-  localparam DELAY_W = LEAD_W + SIDE_W;
-
-  reg     [  DELAY-1:0] delay_valid_reg;
-  reg     [DELAY_W-1:0] delay_reg       [0:DELAY-1];
-  integer               stage;
-
-  always @(posedge clk) begin
-    delay_reg[0] <= {s4_cut_reg, s4_n_reg, s4_kp_reg, s4_lead_reg};
-    for (stage = 1; stage < DELAY; stage = stage + 1) begin
-      delay_reg[stage] <= delay_reg[stage-1];
+  always @* begin
+    kp_read = {CNT_W{1'b0}};
+    for (entry = 0; entry < N_MAX; entry = entry + 1) begin
+      if ({{(32 - INDEX_W) {1'b0}}, s3_index_reg} == entry) begin
+        kp_read = kp_table_reg[entry];
+      end
     end
+  end
+
+  reg             s4_valid_reg;
+  reg [TAG_W-1:0] s4_tag_reg;
+  reg [CNT_W-1:0] s4_n_reg;
+  reg [CNT_W-1:0] s4_range_n_reg;
+  reg [CNT_W-1:0] s4_kp_reg;
+
+  always @(posedge clk) begin
+    s4_tag_reg     <= s3_tag_reg;
+    s4_n_reg       <= s3_n_reg;
+    s4_range_n_reg <= s3_range_n_reg;
+    s4_kp_reg      <= (s3_n_reg == {CNT_W{1'b0}}) ? {CNT_W{1'b0}} : kp_read;
   end
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      s2_valid_reg    <= 1'b0;
-      s3_valid_reg    <= 1'b0;
-      s4_valid_reg    <= 1'b0;
-      delay_valid_reg <= {DELAY{1'b0}};
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+      s4_valid_reg <= 1'b0;
     end else begin
-      s2_valid_reg    <= s1_valid_reg;
-      s3_valid_reg    <= s2_valid_reg;
-      s4_valid_reg    <= s3_valid_reg;
-      delay_valid_reg <= {delay_valid_reg[DELAY-2:0], s4_valid_reg};
+      s1_valid_reg <= sc_valid;
+      s2_valid_reg <= s1_valid_reg;
+      s3_valid_reg <= s2_valid_reg;
+      s4_valid_reg <= s3_valid_reg & s3_cut_reg;
     end
   end
 
   // Window step
-  wire               win_step = delay_valid_reg[DELAY-1];
-  wire [DELAY_W-1:0] win_bundle = delay_reg[DELAY-1];
-  wire [  BUS_W-1:0] win_data = win_bundle[BUS_W-1:0];
-  wire [  COL_W-1:0] win_col = win_bundle[BUS_W+:COL_W];
-  wire               win_lead_valid = win_bundle[BUS_W+COL_W];
-  wire               win_first = win_bundle[BUS_W+COL_W+1];
-  wire [ SIDE_W-1:0] win_side = win_bundle[LEAD_W+:SIDE_W];
+  wire                   win_step = s2_valid_reg;
+  wire [      BUS_W-1:0] win_data = s2_lead_reg[BUS_W-1:0];
+  wire [      COL_W-1:0] win_col = s2_lead_reg[BUS_W+:COL_W];
+  wire                   win_lead_valid = s2_lead_reg[BUS_W+COL_W];
+  wire                   win_first = s2_lead_reg[BUS_W+COL_W+1];
 
-  // CUT data follows the window: a cycle pending, a cycle to update
-  reg                side1_valid_reg;
-  reg                side2_valid_reg;
-  reg  [2*CNT_W-1:0] side1_reg;
-  reg  [2*CNT_W-1:0] side2_reg;
-  reg  [  TAG_W-1:0] side1_tag_reg;
-  reg  [  TAG_W-1:0] side2_tag_reg;
+  // Doppler arms. Each step brings column r+1, so the CUT of the next step
+  // sorts the copy held here while the new column replaces it.
+  wire [MAX_T*BUS_W-1:0] arm_data;
+  wire [      MAX_T-1:0] arm_live;
+  reg  [MAX_T*BUS_W-1:0] arm_data_reg;
+  reg  [      MAX_T-1:0] arm_live_reg;
+
+  anm_os_arms #(
+      .SLOTS (ROWS),
+      .SLOT_W(BUS_W),
+      .MAX_TD(`ANM_MAX_TD)
+  ) u_arms (
+      .col_data  (sc_col_data),
+      .arm_a_mask(sc_arm_a_mask),
+      .arm_b_mask(sc_arm_b_mask),
+      .lane_data (arm_data),
+      .lane_live (arm_live)
+  );
 
   always @(posedge clk) begin
-    if (!rst_n || job_clear) begin
-      side1_valid_reg <= 1'b0;
-      side2_valid_reg <= 1'b0;
-    end else begin
-      side1_valid_reg <= win_step & win_side[SIDE_W-1];
-      side2_valid_reg <= side1_valid_reg;
+    if (sc_valid) begin
+      arm_data_reg <= arm_data;
+      arm_live_reg <= arm_live;
     end
   end
 
-  always @(posedge clk) begin
-    side1_reg     <= win_side[2*CNT_W-1:0];
-    side2_reg     <= side1_reg;
-    side1_tag_reg <= win_col[TAG_W-1:0];
-    side2_tag_reg <= side1_tag_reg;
-  end
-
-  wire [CNT_W-1:0] cut_n = side2_reg[CNT_W+:CNT_W];
-  wire [CNT_W-1:0] cut_kp = side2_reg[CNT_W-1:0];
-
   // Per look
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Bundle strobes are read by the bound checker only
-  wire [LOOKS-1:0] look_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LOOKS-1:0] select_valid;
+  wire [LOOKS*LOOK_W-1:0] select_look;
 
   generate
     for (look = 0; look < LOOKS; look = look + 1) begin : g_look
       wire [SLOTS*WORD_W-1:0] value_flat;
       wire [ SLOTS*TAG_W-1:0] tag_flat;
       wire [       SLOTS-1:0] live;
+      wire [ MAX_T*KEY_W-1:0] doppler_in;
+      wire [ MAX_T*KEY_W-1:0] doppler_sorted;
       wire [      WORD_W-1:0] kth;
       wire [       CNT_W-1:0] n;
       wire [       CNT_W-1:0] kp;
@@ -284,34 +294,88 @@ module anm_os #(
           .live      (live)
       );
 
+      // A dead lane sorts above every word
+      for (word = 0; word < MAX_T; word = word + 1) begin : g_key
+        assign doppler_in[word*KEY_W+:KEY_W] = {
+          ~arm_live_reg[word], arm_data_reg[word*BUS_W+look*WORD_W+:WORD_W]
+        };
+      end
+
+      anm_os_sort #(
+          .KEY_W (KEY_W),
+          .COUNT (MAX_T),
+          .STAGES(SORT_STAGES)
+      ) u_sort (
+          .clk     (clk),
+          .in_flat (doppler_in),
+          .out_flat(doppler_sorted)
+      );
+
       anm_os_select #(
           .DATA_W(WORD_W),
           .SLOTS (SLOTS),
           .TAG_W (TAG_W),
           .CNT_W (CNT_W),
-          .SUM_W (SUM_W)
+          .SUM_W (SUM_W),
+          .MAX_T (MAX_T),
+          .T_W   (T_W)
       ) u_select (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .clear        (job_clear),
-          .in_valid     (side2_valid_reg),
-          .in_tag       (side2_tag_reg),
-          .in_n         (cut_n),
-          .in_kp        (cut_kp),
-          .train_end    (train_end_reg),
-          .guard_end    (guard_end_reg),
-          .value_flat   (value_flat),
-          .tag_flat     (tag_flat),
-          .live         (live),
-          .out_valid_reg(look_valid[look]),
-          .kth_reg      (kth),
-          .n_reg        (n),
-          .kp_reg       (kp),
-          .sum_reg      (sum)
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .clear           (job_clear),
+          .in_valid        (s4_valid_reg),
+          .in_tag          (s4_tag_reg),
+          .in_n            (s4_n_reg),
+          .in_range_n      (s4_range_n_reg),
+          .in_kp           (s4_kp_reg),
+          .in_doppler_count(doppler_count_reg),
+          .train_end       (train_end_reg),
+          .guard_end       (guard_end_reg),
+          .value_flat      (value_flat),
+          .tag_flat        (tag_flat),
+          .live            (live),
+          .doppler_flat    (doppler_sorted),
+          .out_valid_reg   (select_valid[look]),
+          .kth_reg         (kth),
+          .n_reg           (n),
+          .kp_reg          (kp),
+          .sum_reg         (sum)
       );
 
-      assign os_look[look*LOOK_W+:LOOK_W] = {sum, kp, n, kth};
+      assign select_look[look*LOOK_W+:LOOK_W] = {sum, kp, n, kth};
     end
   endgenerate
+
+  // Output delay to the cell latency
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bundle strobes are read by the bound checker only
+  wire    [       LOOKS-1:0] look_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg     [       LOOKS-1:0] out_valid_reg[0:OUT_DELAY-1];
+  reg     [LOOKS*LOOK_W-1:0] out_look_reg [0:OUT_DELAY-1];
+  integer                    stage;
+
+  always @(posedge clk) begin
+    for (stage = 0; stage < OUT_DELAY; stage = stage + 1) begin
+      if (!rst_n || job_clear) begin
+        out_valid_reg[stage] <= {LOOKS{1'b0}};
+      end else if (stage == 0) begin
+        out_valid_reg[stage] <= select_valid;
+      end else begin
+        out_valid_reg[stage] <= out_valid_reg[stage-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    out_look_reg[0] <= select_look;
+    for (stage = 1; stage < OUT_DELAY; stage = stage + 1) begin
+      out_look_reg[stage] <= out_look_reg[stage-1];
+    end
+  end
+
+  assign look_valid = out_valid_reg[OUT_DELAY-1];
+  assign os_look    = out_look_reg[OUT_DELAY-1];
 
 endmodule

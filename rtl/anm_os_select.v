@@ -2,11 +2,12 @@
 //
 // A training entry is a live slot whose distance from the lead column falls
 // outside the guard band and CUT. A running count over the sorted slots ranks
-// the training entries, so the one ranked k' is the k'-th smallest value and
-// those ranked up to k' make the sum. The count and the pick take a stage
-// each. The adder tree then adds two levels a stage twice, reduces the five
-// partial sums left to a sum and a carry word without carry chains, and
-// makes the one final add. The last stage holds its result until the next CUT.
+// the training entries. We pick the entries ranked k'-T to k' into lanes for
+// the split against the T sorted Doppler words, and sum those ranked up to
+// k'-T in an adder tree that adds two levels a stage twice, reduces the five
+// partial sums left without carry chains, and makes one add. The last stage
+// adds the words the split takes and holds the result until the next CUT.
+// With T of 0 this is the range-only OS and CMLD.
 
 `include "anm_defs.vh"
 
@@ -15,28 +16,35 @@ module anm_os_select #(
     parameter SLOTS  = 2 * `ANM_MAX_TR + 2 * `ANM_MAX_GR + 1,
     parameter TAG_W  = 7,
     parameter CNT_W  = `ANM_NIDX_W,
-    parameter SUM_W  = `ANM_CMLD_W
+    parameter SUM_W  = `ANM_CMLD_W,
+    parameter MAX_T  = 2 * `ANM_MAX_TD,
+    parameter T_W    = 5
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    clear,
-    input  wire                    in_valid,
-    input  wire [       TAG_W-1:0] in_tag,
-    input  wire [       CNT_W-1:0] in_n,
-    input  wire [       CNT_W-1:0] in_kp,
-    input  wire [       TAG_W-1:0] train_end,
-    input  wire [       TAG_W-1:0] guard_end,
-    input  wire [SLOTS*DATA_W-1:0] value_flat,
-    input  wire [ SLOTS*TAG_W-1:0] tag_flat,
-    input  wire [       SLOTS-1:0] live,
-    output reg                     out_valid_reg,
-    output reg  [      DATA_W-1:0] kth_reg,
-    output reg  [       CNT_W-1:0] n_reg,
-    output reg  [       CNT_W-1:0] kp_reg,
-    output reg  [       SUM_W-1:0] sum_reg
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        clear,
+    input  wire                        in_valid,
+    input  wire [           TAG_W-1:0] in_tag,
+    input  wire [           CNT_W-1:0] in_n,
+    input  wire [           CNT_W-1:0] in_range_n,
+    input  wire [           CNT_W-1:0] in_kp,
+    input  wire [             T_W-1:0] in_doppler_count,
+    input  wire [           TAG_W-1:0] train_end,
+    input  wire [           TAG_W-1:0] guard_end,
+    input  wire [    SLOTS*DATA_W-1:0] value_flat,
+    input  wire [     SLOTS*TAG_W-1:0] tag_flat,
+    input  wire [           SLOTS-1:0] live,
+    // Sorted Doppler keys of the CUT in the input stage, two cycles late
+    input  wire [MAX_T*(DATA_W+1)-1:0] doppler_flat,
+    output reg                         out_valid_reg,
+    output reg  [          DATA_W-1:0] kth_reg,
+    output reg  [           CNT_W-1:0] n_reg,
+    output reg  [           CNT_W-1:0] kp_reg,
+    output reg  [           SUM_W-1:0] sum_reg
 );
 
   localparam LEVELS = $clog2(SLOTS);
+  localparam LANES = MAX_T + 1;
 
   // Adder tree shape
   localparam C1 = (SLOTS + 1) / 2;
@@ -51,6 +59,7 @@ module anm_os_select #(
 
   genvar i;
   genvar level;
+  genvar lane;
   integer                              slot;
 
   // Stage 1: training entries and their rank
@@ -76,54 +85,100 @@ module anm_os_select #(
     end
   endgenerate
 
-  reg                    s1_valid_reg;
-  reg [SLOTS*DATA_W-1:0] s1_value_reg;
-  reg [ SLOTS*CNT_W-1:0] s1_rank_reg;
-  reg [       SLOTS-1:0] s1_train_reg;
-  reg [       CNT_W-1:0] s1_n_reg;
-  reg [       CNT_W-1:0] s1_kp_reg;
+  reg                     s1_valid_reg;
+  reg  [SLOTS*DATA_W-1:0] s1_value_reg;
+  reg  [ SLOTS*CNT_W-1:0] s1_rank_reg;
+  reg  [       SLOTS-1:0] s1_train_reg;
+  reg  [       CNT_W-1:0] s1_n_reg;
+  reg  [       CNT_W-1:0] s1_range_n_reg;
+  reg  [       CNT_W-1:0] s1_kp_reg;
+  reg  [       CNT_W-1:0] s1_limit_reg;
+  reg  [         T_W-1:0] s1_count_reg;
+
+  // The tree sums the ranks up to k'-T, none when k' is at most T
+  wire [       CNT_W-1:0] in_count = {{(CNT_W - T_W) {1'b0}}, in_doppler_count};
+  wire [       CNT_W-1:0] in_limit = (in_kp > in_count) ? in_kp - in_count : {CNT_W{1'b0}};
 
   always @(posedge clk) begin
-    s1_value_reg <= value_flat;
-    s1_rank_reg  <= rank[LEVELS*SLOTS*CNT_W+:SLOTS*CNT_W];
-    s1_train_reg <= train;
-    s1_n_reg     <= in_n;
-    s1_kp_reg    <= in_kp;
+    s1_value_reg   <= value_flat;
+    s1_rank_reg    <= rank[LEVELS*SLOTS*CNT_W+:SLOTS*CNT_W];
+    s1_train_reg   <= train;
+    s1_n_reg       <= in_n;
+    s1_range_n_reg <= in_range_n;
+    s1_kp_reg      <= in_kp;
+    s1_limit_reg   <= in_limit;
+    s1_count_reg   <= in_doppler_count;
   end
 
-  // Stage 2: pick rank k', mask ranks above k'
-  reg  [      DATA_W-1:0] kth;
+  // Stage 2: lane i takes the entry ranked k'-i, the tree the ranks up to
+  // the limit. A rank that no entry holds leaves its lane at zero.
+  reg  [LANES*DATA_W-1:0] lane_flat;
   wire [SLOTS*DATA_W-1:0] kept_flat;
-  wire [       SLOTS-1:0] pick;
+  wire [ SLOTS*LANES-1:0] pick;
 
   generate
     for (i = 0; i < SLOTS; i = i + 1) begin : g_pick
       wire [CNT_W-1:0] entry_rank = s1_rank_reg[i*CNT_W+:CNT_W];
-      assign pick[i] = s1_train_reg[i] & (entry_rank == s1_kp_reg);
+      wire [CNT_W-1:0] gap = s1_kp_reg - entry_rank;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign pick[i*LANES+lane] = s1_train_reg[i] & (gap == lane);
+      end
       assign kept_flat[i*DATA_W+:DATA_W] =
-          (s1_train_reg[i] & (entry_rank <= s1_kp_reg)) ? s1_value_reg[i*DATA_W+:DATA_W] : {DATA_W{1'b0}};
+          (s1_train_reg[i] & (entry_rank <= s1_limit_reg)) ? s1_value_reg[i*DATA_W+:DATA_W] : {DATA_W{1'b0}};
     end
   endgenerate
 
+  integer lane_index;
+
   always @* begin
-    kth = {DATA_W{1'b0}};
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      kth = kth | ({DATA_W{pick[slot]}} & s1_value_reg[slot*DATA_W+:DATA_W]);
+    lane_flat = {LANES * DATA_W{1'b0}};
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        lane_flat[lane_index*DATA_W+:DATA_W] = lane_flat[lane_index*DATA_W+:DATA_W] |
+            ({DATA_W{pick[slot*LANES+lane_index]}} & s1_value_reg[slot*DATA_W+:DATA_W]);
+      end
     end
   end
 
   reg                    s2_valid_reg;
   reg [SLOTS*DATA_W-1:0] s2_kept_reg;
-  reg [      DATA_W-1:0] s2_kth_reg;
+  reg [LANES*DATA_W-1:0] s2_lane_reg;
   reg [       CNT_W-1:0] s2_n_reg;
+  reg [       CNT_W-1:0] s2_range_n_reg;
   reg [       CNT_W-1:0] s2_kp_reg;
+  reg [         T_W-1:0] s2_count_reg;
 
   always @(posedge clk) begin
-    s2_kept_reg <= kept_flat;
-    s2_kth_reg  <= kth;
-    s2_n_reg    <= s1_n_reg;
-    s2_kp_reg   <= s1_kp_reg;
+    s2_kept_reg    <= kept_flat;
+    s2_lane_reg    <= lane_flat;
+    s2_n_reg       <= s1_n_reg;
+    s2_range_n_reg <= s1_range_n_reg;
+    s2_kp_reg      <= s1_kp_reg;
+    s2_count_reg   <= s1_count_reg;
   end
+
+  // Stages 3 to 6 of the split
+  wire [DATA_W-1:0] split_kth;
+  wire [ SUM_W-1:0] split_sum;
+  wire [ SUM_W-1:0] split_carry;
+
+  anm_os_split #(
+      .DATA_W(DATA_W),
+      .MAX_T (MAX_T),
+      .T_W   (T_W),
+      .CNT_W (CNT_W),
+      .SUM_W (SUM_W)
+  ) u_split (
+      .clk          (clk),
+      .lane_flat    (s2_lane_reg),
+      .doppler_flat (doppler_flat),
+      .doppler_count(s2_count_reg),
+      .kp           (s2_kp_reg),
+      .range_n      (s2_range_n_reg),
+      .kth_reg      (split_kth),
+      .sum_reg      (split_sum),
+      .carry_reg    (split_carry)
+  );
 
   // Stage 3: levels 1 and 2
   wire [C1*W1-1:0] level1;
@@ -147,15 +202,13 @@ module anm_os_select #(
       .out_flat(level2)
   );
 
-  reg              s3_valid_reg;
-  reg [ C2*W2-1:0] s3_sum_reg;
-  reg [DATA_W-1:0] s3_kth_reg;
-  reg [ CNT_W-1:0] s3_n_reg;
-  reg [ CNT_W-1:0] s3_kp_reg;
+  reg             s3_valid_reg;
+  reg [C2*W2-1:0] s3_sum_reg;
+  reg [CNT_W-1:0] s3_n_reg;
+  reg [CNT_W-1:0] s3_kp_reg;
 
   always @(posedge clk) begin
     s3_sum_reg <= level2;
-    s3_kth_reg <= s2_kth_reg;
     s3_n_reg   <= s2_n_reg;
     s3_kp_reg  <= s2_kp_reg;
   end
@@ -182,15 +235,13 @@ module anm_os_select #(
       .out_flat(level4)
   );
 
-  reg              s4_valid_reg;
-  reg [ C4*W4-1:0] s4_sum_reg;
-  reg [DATA_W-1:0] s4_kth_reg;
-  reg [ CNT_W-1:0] s4_n_reg;
-  reg [ CNT_W-1:0] s4_kp_reg;
+  reg             s4_valid_reg;
+  reg [C4*W4-1:0] s4_sum_reg;
+  reg [CNT_W-1:0] s4_n_reg;
+  reg [CNT_W-1:0] s4_kp_reg;
 
   always @(posedge clk) begin
     s4_sum_reg <= level4;
-    s4_kth_reg <= s3_kth_reg;
     s4_n_reg   <= s3_n_reg;
     s4_kp_reg  <= s3_kp_reg;
   end
@@ -222,25 +273,40 @@ module anm_os_select #(
   reg s5_valid_reg;
   reg [SUM_W-1:0] s5_sum_reg;
   reg [SUM_W-1:0] s5_carry_reg;
-  reg [DATA_W-1:0] s5_kth_reg;
   reg [CNT_W-1:0] s5_n_reg;
   reg [CNT_W-1:0] s5_kp_reg;
 
   always @(posedge clk) begin
     s5_sum_reg   <= sum_c;
     s5_carry_reg <= carry_c;
-    s5_kth_reg   <= s4_kth_reg;
     s5_n_reg     <= s4_n_reg;
     s5_kp_reg    <= s4_kp_reg;
   end
 
-  // Stage 6: the final add, held until the next CUT
+  // Stage 6: the range sum
+  reg             s6_valid_reg;
+  reg [SUM_W-1:0] s6_range_sum_reg;
+  reg [CNT_W-1:0] s6_n_reg;
+  reg [CNT_W-1:0] s6_kp_reg;
+
   always @(posedge clk) begin
-    if (s5_valid_reg) begin
-      sum_reg <= s5_sum_reg + s5_carry_reg;
-      kth_reg <= s5_kth_reg;
-      n_reg   <= s5_n_reg;
-      kp_reg  <= s5_kp_reg;
+    s6_range_sum_reg <= s5_sum_reg + s5_carry_reg;
+    s6_n_reg         <= s5_n_reg;
+    s6_kp_reg        <= s5_kp_reg;
+  end
+
+  // Stage 7: the words the split takes join the range sum, held until the
+  // next CUT
+  wire [SUM_W-1:0] total_sum = s6_range_sum_reg ^ split_sum ^ split_carry;
+  wire [SUM_W-1:0] total_carry = ((s6_range_sum_reg & split_sum) | (s6_range_sum_reg & split_carry) |
+      (split_sum & split_carry)) << 1;
+
+  always @(posedge clk) begin
+    if (s6_valid_reg) begin
+      sum_reg <= total_sum + total_carry;
+      kth_reg <= split_kth;
+      n_reg   <= s6_n_reg;
+      kp_reg  <= s6_kp_reg;
     end
   end
 
@@ -252,6 +318,7 @@ module anm_os_select #(
       s3_valid_reg  <= 1'b0;
       s4_valid_reg  <= 1'b0;
       s5_valid_reg  <= 1'b0;
+      s6_valid_reg  <= 1'b0;
       out_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg  <= in_valid;
@@ -259,7 +326,8 @@ module anm_os_select #(
       s3_valid_reg  <= s2_valid_reg;
       s4_valid_reg  <= s3_valid_reg;
       s5_valid_reg  <= s4_valid_reg;
-      out_valid_reg <= s5_valid_reg;
+      s6_valid_reg  <= s5_valid_reg;
+      out_valid_reg <= s6_valid_reg;
     end
   end
 

@@ -1,4 +1,4 @@
-// Sorted window checks: scan rules, fixed latency, sorted and exact windows
+// os checks: scan rules, fixed latency, sorted windows and the rank of every CUT
 
 `include "anm_defs.vh"
 
@@ -6,7 +6,7 @@ module anm_os_chk (
     input logic                                     clk,
     input logic                                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the window and range fields are checked
+    // Only the window, estimator and range fields are checked
     input logic [                   `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                     job_clear,
@@ -25,11 +25,14 @@ module anm_os_chk (
 
   int range_size;
   int tr;
+  int doppler_words;
   int span;
   int col;
 
   assign range_size = int'(job_cfg[`ANM_JOB_RANGE]);
   assign tr = int'(job_cfg[`ANM_JOB_TR]);
+  assign doppler_words = (job_cfg[`ANM_JOB_EST] == `ANM_EST_OS2D ||
+      job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD2D) ? 2 * int'(job_cfg[`ANM_JOB_TD]) : 0;
   assign span = tr + int'(job_cfg[`ANM_JOB_GR]);
   assign col = int'(sc_lead_col);
 
@@ -108,7 +111,8 @@ module anm_os_chk (
       if (bundle[`ANM_OS_KP] != os_look[`ANM_OS_KP]) counts_ok = 1'b0;
     end
     if (os_look[`ANM_OS_KP] > os_look[`ANM_OS_N]) counts_ok = 1'b0;
-    if (int'(os_look[`ANM_OS_N]) > 2 * tr) counts_ok = 1'b0;
+    if (int'(os_look[`ANM_OS_N]) > 2 * tr + doppler_words) counts_ok = 1'b0;
+    if (int'(os_look[`ANM_OS_N]) < doppler_words) counts_ok = 1'b0;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -287,6 +291,502 @@ module anm_os_window_chk #(
 endmodule
 /* verilator lint_on DECLFILENAME */
 
+// Split checks of one look: the network found a right split for every CUT
+// whose k' is at most n, and picked one
+/* verilator lint_off DECLFILENAME */
+module anm_os_select_chk #(
+    parameter int CNT_W  = 7,
+    parameter int SPLITS = 17
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              s3_valid_reg,
+    input logic [ CNT_W-1:0] s3_n_reg,
+    input logic [ CNT_W-1:0] s3_kp_reg,
+    input logic              split_any,
+    input logic [SPLITS-1:0] split_first
+);
+
+  a_split_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_valid_reg && s3_kp_reg <= s3_n_reg |-> split_any)
+  else $error("os select: no split of k' between the range and Doppler words is right");
+
+  a_split_one :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_reg |-> $onehot0(split_first))
+  else $error("os select: more than one split taken");
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+// Rank checks of every CUT against its own training words. We take the range
+// words from the window entries in the cycle the select reads them, and the
+// Doppler words from the scan column in the cycle os holds them, and judge
+// the bundle by counting and sorting those words, never by ranks or splits.
+/* verilator lint_off DECLFILENAME */
+module anm_os_rank_chk #(
+    parameter int MAX_TR = 32,
+    parameter int MAX_GR = 4,
+    parameter int SLOTS  = 2 * MAX_TR + 2 * MAX_GR + 1,
+    parameter int MAX_T  = 2 * `ANM_MAX_TD
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the window, range and estimator fields are read
+    input logic [                       `ANM_JOB_W-1:0] job_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                         job_clear,
+    input logic                                         sc_valid,
+    input logic [                       `ANM_COL_W-1:0] sc_lead_col,
+    input logic [                  `ANM_SCAN_BUS_W-1:0] sc_col_data,
+    input logic [                       `ANM_SLOTS-1:0] sc_arm_a_mask,
+    input logic [                       `ANM_SLOTS-1:0] sc_arm_b_mask,
+    input logic [`ANM_MAX_LOOKS*SLOTS*`ANM_POWER_W-1:0] window_value,
+    input logic [           `ANM_MAX_LOOKS*SLOTS*7-1:0] window_tag,
+    input logic [             `ANM_MAX_LOOKS*SLOTS-1:0] window_empty,
+    input logic                                         split_valid,
+    input logic [           (MAX_T+1)*`ANM_POWER_W-1:0] split_lane,
+    input logic [           MAX_T*(`ANM_POWER_W+1)-1:0] split_doppler,
+    input logic [                                  4:0] split_count,
+    input logic [                        `ANM_KP_W-1:0] split_kp,
+    input logic [                        `ANM_KP_W-1:0] split_range_n,
+    input logic [                              MAX_T:0] split_ok,
+    input logic                                         taken_valid,
+    input logic [         `ANM_MAX_LOOKS*(MAX_T+1)-1:0] taken,
+    input logic [                   `ANM_MAX_LOOKS-1:0] look_valid,
+    input logic [    `ANM_MAX_LOOKS*`ANM_OS_LOOK_W-1:0] os_look
+);
+
+  localparam int LOOKS = `ANM_MAX_LOOKS;
+  localparam int WORD_W = `ANM_POWER_W;
+  localparam int LOOK_W = `ANM_OS_LOOK_W;
+  localparam int ROWS = `ANM_SLOTS;
+  localparam int TAG_W = 7;
+  localparam int MAX_N = 2 * MAX_TR + MAX_T;
+  localparam int DEPTH = 16;
+
+  // The select reads the window four cycles after the step, and the split
+  // tests run two cycles after that
+  localparam int SELECT_DELAY = 4;
+  localparam int SPLIT_DELAY = 6;
+
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Job fields
+  int   range_size;
+  int   tr;
+  int   gr;
+  int   td;
+  int   rank_k;
+  logic ranked;
+  logic two_d;
+
+  assign range_size = int'(job_cfg[`ANM_JOB_RANGE]);
+  assign tr = int'(job_cfg[`ANM_JOB_TR]);
+  assign gr = int'(job_cfg[`ANM_JOB_GR]);
+  assign td = int'(job_cfg[`ANM_JOB_TD]);
+  assign rank_k = int'(job_cfg[`ANM_JOB_OSK]);
+  assign two_d = job_cfg[`ANM_JOB_EST] == `ANM_EST_OS2D || job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD2D;
+  assign ranked = two_d || job_cfg[`ANM_JOB_EST] == `ANM_EST_OS ||
+      job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD;
+
+  // Doppler words of the column each step brings, held for the next step
+  word_t doppler_hold_reg[LOOKS][MAX_T];
+  int arm_a_count;
+  int arm_b_count;
+
+  always_comb begin
+    arm_a_count = 0;
+    arm_b_count = 0;
+    for (int s = 0; s < ROWS; s++) begin
+      if (sc_arm_a_mask[s]) arm_a_count++;
+      if (sc_arm_b_mask[s]) arm_b_count++;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sc_valid) begin
+      int count;
+      count = 0;
+      for (int s = 0; s < ROWS; s++) begin
+        if ((sc_arm_a_mask[s] || sc_arm_b_mask[s]) && count < MAX_T) begin
+          for (int l = 0; l < LOOKS; l++) begin
+            doppler_hold_reg[l][count] <= sc_col_data[(s*LOOKS+l)*WORD_W+:WORD_W];
+          end
+          count++;
+        end
+      end
+    end
+  end
+
+  // CUT of each step, carried to the select input and the split tests
+  logic step_valid_reg[1:SPLIT_DELAY];
+  int step_cut_reg[1:SPLIT_DELAY];
+  word_t step_doppler_reg[1:SELECT_DELAY][LOOKS][MAX_T];
+
+  always_ff @(posedge clk) begin
+    for (int d = 1; d <= SPLIT_DELAY; d++) begin
+      if (!rst_n || job_clear) begin
+        step_valid_reg[d] <= 1'b0;
+      end else if (d == 1) begin
+        step_valid_reg[d] <= sc_valid && int'(sc_lead_col) >= tr + gr;
+      end else begin
+        step_valid_reg[d] <= step_valid_reg[d-1];
+      end
+      step_cut_reg[d] <= (d == 1) ? int'(sc_lead_col) - tr - gr : step_cut_reg[d-1];
+    end
+    step_doppler_reg[1] <= doppler_hold_reg;
+    for (int d = 2; d <= SELECT_DELAY; d++) step_doppler_reg[d] <= step_doppler_reg[d-1];
+  end
+
+  // Training words of the CUT at the select input, each range column taken
+  // once, then the ring that carries them to the bundle
+  word_t ring_word_reg[DEPTH][LOOKS][MAX_N];
+  int ring_n_reg[DEPTH][LOOKS];
+  int ring_kp_reg[DEPTH];
+  longint unsigned ring_sum_reg[DEPTH][LOOKS];
+  logic ring_ranked_reg[DEPTH];
+  logic [3:0] write_reg;
+  logic [3:0] read_reg;
+  int fill_reg;
+  logic window_ok;
+
+  function automatic int kprime(int n);
+    int span;
+    span = 2 * tr + (two_d ? 2 * td : 0);
+    if (n == 0 || span == 0) return 0;
+    return (rank_k * n + span - 1) / span;
+  endfunction
+
+  // Sum of the k' smallest by a plain sort
+  function automatic longint unsigned smallest_sum(word_t words[MAX_N], int n, int kp);
+    longint unsigned cells[$];
+    longint unsigned sum;
+    for (int i = 0; i < n; i++) cells.push_back(longint'(words[i]));
+    cells.sort();
+    sum = 0;
+    for (int i = 0; i < kp && i < n; i++) sum += cells[i];
+    return sum;
+  endfunction
+
+  // Range column c is a training cell of CUT r
+  function automatic bit training(int column, int cut);
+    return column >= 0 && column < range_size &&
+        ((column < cut - gr && column >= cut - gr - tr) ||
+         (column > cut + gr && column <= cut + gr + tr));
+  endfunction
+
+  // Column of a window entry, from its tag and the lead column
+  function automatic int entry_column(int lead, logic [TAG_W-1:0] tag);
+    logic [TAG_W-1:0] offset;
+    offset = TAG_W'(lead) - tag;
+    return lead - int'(offset);
+  endfunction
+
+  always_comb begin
+    int cut;
+    int lead;
+    int want;
+    int found;
+    int column;
+    int arm_index;
+    logic [2*MAX_TR-1:0] seen;
+    window_ok = 1'b1;
+    cut       = step_cut_reg[SELECT_DELAY];
+    lead      = cut + tr + gr;
+    want      = 0;
+    found     = 0;
+    column    = 0;
+    arm_index = 0;
+    seen      = '0;
+    for (int c = cut - gr - tr; c <= cut + gr + tr; c++) begin
+      if (training(c, cut)) want++;
+    end
+    if (step_valid_reg[SELECT_DELAY] && ranked) begin
+      for (int l = 0; l < LOOKS; l++) begin
+        seen  = '0;
+        found = 0;
+        for (int s = 0; s < SLOTS; s++) begin
+          column = entry_column(lead, window_tag[(l*SLOTS+s)*TAG_W+:TAG_W]);
+          arm_index = (column < cut) ? column - (cut - gr - tr) : column - (cut + gr + 1) + tr;
+          if (!window_empty[l*SLOTS+s] && training(column, cut)) begin
+            if (seen[arm_index]) window_ok = 1'b0;
+            seen[arm_index] = 1'b1;
+            found++;
+          end
+        end
+        if (found != want) window_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      write_reg <= '0;
+      read_reg  <= '0;
+      fill_reg  <= 0;
+    end else begin
+      if (step_valid_reg[SELECT_DELAY]) write_reg <= write_reg + 1'b1;
+      if (look_valid[0] && fill_reg != 0) read_reg <= read_reg + 1'b1;
+      fill_reg <= fill_reg + int'(step_valid_reg[SELECT_DELAY]) -
+          int'(look_valid[0] && fill_reg != 0);
+    end
+    if (step_valid_reg[SELECT_DELAY]) begin
+      ring_ranked_reg[write_reg] <= ranked;
+      if (ranked) begin
+        int cut;
+        int lead;
+        cut  = step_cut_reg[SELECT_DELAY];
+        lead = cut + tr + gr;
+        for (int l = 0; l < LOOKS; l++) begin
+          word_t words[MAX_N];
+          int n;
+          n = 0;
+          words = '{default: '0};
+          for (int s = 0; s < SLOTS; s++) begin
+            if (!window_empty[l*SLOTS+s] && n < MAX_N && training(
+                    entry_column(lead, window_tag[(l*SLOTS+s)*TAG_W+:TAG_W]), cut
+                )) begin
+              words[n] = window_value[(l*SLOTS+s)*WORD_W+:WORD_W];
+              n++;
+            end
+          end
+          if (two_d) begin
+            for (int t = 0; t < 2 * td && t < MAX_T && n < MAX_N; t++) begin
+              words[n] = step_doppler_reg[SELECT_DELAY][l][t];
+              n++;
+            end
+          end
+          ring_word_reg[write_reg][l] <= words;
+          ring_n_reg[write_reg][l]    <= n;
+          ring_sum_reg[write_reg][l]  <= smallest_sum(words, n, kprime(n));
+          if (l == 0) ring_kp_reg[write_reg] <= kprime(n);
+        end
+      end
+    end
+  end
+
+  // Bundle against the words: n, k', the k'-th smallest by counting, and the
+  // sum of the k' smallest
+  logic head_ranked;
+  logic n_ok;
+  logic kp_ok;
+  logic kth_ok;
+  logic sum_ok;
+
+  assign head_ranked = fill_reg != 0 && ring_ranked_reg[read_reg];
+
+  always_comb begin
+    n_ok   = 1'b1;
+    kp_ok  = 1'b1;
+    kth_ok = 1'b1;
+    sum_ok = 1'b1;
+    for (int l = 0; l < LOOKS; l++) begin
+      logic [LOOK_W-1:0] bundle;
+      word_t kth;
+      int kp;
+      int below;
+      int at_most;
+      bundle  = os_look[l*LOOK_W+:LOOK_W];
+      kth     = bundle[`ANM_OS_KTH];
+      kp      = ring_kp_reg[read_reg];
+      below   = 0;
+      at_most = 0;
+      if (head_ranked) begin
+        for (int i = 0; i < ring_n_reg[read_reg][l]; i++) begin
+          if (ring_word_reg[read_reg][l][i] < kth) below++;
+          if (ring_word_reg[read_reg][l][i] <= kth) at_most++;
+        end
+      end
+      if (int'(bundle[`ANM_OS_N]) != ring_n_reg[read_reg][l]) n_ok = 1'b0;
+      if (int'(bundle[`ANM_OS_KP]) != kp) kp_ok = 1'b0;
+      if (kp > 0 && !(below < kp && kp <= at_most)) kth_ok = 1'b0;
+      if (longint'(bundle[`ANM_OS_SUM]) != ring_sum_reg[read_reg][l]) sum_ok = 1'b0;
+    end
+  end
+
+  a_rank_arms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sc_valid && two_d |->
+        arm_a_count == td && arm_b_count == td && (sc_arm_a_mask & sc_arm_b_mask) == '0)
+  else $error("os rank: Doppler arm masks do not hold Td slots each");
+
+  a_rank_window :
+  assert property (@(posedge clk) disable iff (!rst_n) window_ok)
+  else $error("os rank: window does not hold each training column of the CUT once");
+
+  a_rank_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] |-> fill_reg != 0)
+  else $error("os rank: bundle with no CUT behind it");
+
+  a_rank_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_reg < DEPTH)
+  else $error("os rank: more CUTs in flight than the cell latency allows");
+
+  a_rank_n :
+  assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] && head_ranked |-> n_ok)
+  else $error("os rank: n is not the number of training words");
+
+  a_rank_kp :
+  assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] && head_ranked |-> kp_ok)
+  else $error("os rank: k' is not ceil(K*n/N)");
+
+  a_rank_kth :
+  assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] && head_ranked |-> kth_ok)
+  else $error("os rank: k'-th smallest does not split the training words at k'");
+
+  a_rank_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] && head_ranked |-> sum_ok)
+  else $error("os rank: sum is not the sum of the k' smallest training words");
+
+  // Split tests of look 0 as the split sees them. A list's plus-infinity
+  // decides a test when the words alone would fail it.
+  int cover_cut;
+  logic lag_cut;
+  logic lead_cut;
+  logic plus_range;
+  logic plus_saturated;
+  logic plus_doppler;
+  logic dead_over_saturated;
+  logic minus_range;
+  int right_splits;
+  logic [16:0] taken_any;
+
+  assign cover_cut = step_cut_reg[SPLIT_DELAY];
+  assign lag_cut   = cover_cut < gr + tr;
+  assign lead_cut  = cover_cut + gr + tr > range_size - 1;
+
+  always_comb begin
+    int kp;
+    int nr;
+    int count;
+    word_t doppler;
+    kp                  = int'(split_kp);
+    nr                  = int'(split_range_n);
+    count               = int'(split_count);
+    plus_range          = 1'b0;
+    plus_saturated      = 1'b0;
+    plus_doppler        = 1'b0;
+    dead_over_saturated = 1'b0;
+    minus_range         = 1'b0;
+    right_splits        = 0;
+    for (int j = 0; j <= MAX_T; j++) begin
+      if (split_ok[j]) right_splits++;
+    end
+
+    // Range list past its end: test D_j <= R_(k'-j+1) of a possible split
+    for (int j = 1; j <= MAX_T; j++) begin
+      doppler = split_doppler[(j-1)*(WORD_W+1)+:WORD_W];
+      if (j <= count && j <= kp && kp - j <= nr && kp - j + 1 > nr &&
+          doppler > split_lane[(j-1)*WORD_W+:WORD_W]) begin
+        plus_range = 1'b1;
+        if (doppler == '1) plus_saturated = 1'b1;
+      end
+    end
+
+    // Doppler list past its end: test R_(k'-T) <= D_(T+1) of split T
+    if (count > 0 && count < MAX_T && count <= kp && kp - count <= nr && kp - count >= 1 &&
+        split_lane[count*WORD_W+:WORD_W] > split_doppler[count*(WORD_W+1)+:WORD_W]) begin
+      plus_doppler = 1'b1;
+    end
+    if (count > 0 && count < MAX_T) begin
+      if (split_doppler[(count-1)*(WORD_W+1)+:WORD_W+1] == {1'b0, {WORD_W{1'b1}}}) begin
+        dead_over_saturated = 1'b1;
+      end
+    end
+
+    // Split k' takes every word from the Doppler list and is right, so its
+    // test R_0 <= D_(k'+1) reads the minus-infinity rank
+    if (kp >= 1 && kp < count) begin
+      doppler = split_doppler[(kp-1)*(WORD_W+1)+:WORD_W];
+      if (nr == 0 || doppler <= split_lane[(kp-1)*WORD_W+:WORD_W]) minus_range = 1'b1;
+    end
+  end
+
+  always_comb begin
+    taken_any = '0;
+    for (int l = 0; l < LOOKS; l++) begin
+      for (int j = 0; j <= MAX_T; j++) begin
+        if (taken[l*(MAX_T+1)+j]) taken_any[j] = 1'b1;
+      end
+    end
+  end
+
+  // Split taken, by position
+  c_split_00 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[0]);
+  c_split_01 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[1]);
+  c_split_02 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[2]);
+  c_split_03 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[3]);
+  c_split_04 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[4]);
+  c_split_05 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[5]);
+  c_split_06 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[6]);
+  c_split_07 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[7]);
+  c_split_08 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[8]);
+  c_split_09 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[9]);
+  c_split_10 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[10]);
+  c_split_11 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[11]);
+  c_split_12 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[12]);
+  c_split_13 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[13]);
+  c_split_14 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[14]);
+  c_split_15 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[15]);
+  c_split_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[16]);
+
+  // Infinite ranks
+  c_plus_range_lag_edge :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    split_valid && plus_range && lag_cut && !lead_cut);
+  c_plus_range_lead_edge :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    split_valid && plus_range && lead_cut && !lag_cut);
+  c_plus_range_inside :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    split_valid && plus_range && !lag_cut && !lead_cut);
+  c_plus_range_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) split_valid && plus_saturated);
+  c_plus_doppler_end :
+  cover property (@(posedge clk) disable iff (!rst_n) split_valid && plus_doppler);
+  c_plus_doppler_sort :
+  cover property (@(posedge clk) disable iff (!rst_n) split_valid && dead_over_saturated);
+  c_minus_range :
+  cover property (@(posedge clk) disable iff (!rst_n) split_valid && minus_range);
+  c_split_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) split_valid && right_splits > 1);
+
+  // 2D estimators with and without Doppler words
+  c_os2d_td0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    look_valid[0] && job_cfg[`ANM_JOB_EST] == `ANM_EST_OS2D && td == 0);
+  c_os2d_td :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    look_valid[0] && job_cfg[`ANM_JOB_EST] == `ANM_EST_OS2D && td > 0);
+  c_cmld2d_td0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    look_valid[0] && job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD2D && td == 0);
+  c_cmld2d_td :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    look_valid[0] && job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD2D && td > 0);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
 bind anm_os anm_os_chk u_os_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -327,4 +827,58 @@ bind anm_os_window anm_os_window_chk #(
     .pend_value_reg(pend_value_reg),
     .lower_reg     (lower_reg),
     .removed_reg   (removed_reg)
+);
+
+bind anm_os_select anm_os_select_chk #(
+    .CNT_W (CNT_W),
+    .SPLITS(MAX_T + 1)
+) u_select_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s3_valid_reg(s3_valid_reg),
+    .s3_n_reg    (s3_n_reg),
+    .s3_kp_reg   (s3_kp_reg),
+    .split_any   (u_split.s3_any_reg),
+    .split_first (u_split.s3_first_reg)
+);
+
+bind anm_os anm_os_rank_chk #(
+    .MAX_TR(MAX_TR),
+    .MAX_GR(MAX_GR)
+) u_rank_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_cfg(job_cfg),
+    .job_clear(job_clear),
+    .sc_valid(sc_valid),
+    .sc_lead_col(sc_lead_col),
+    .sc_col_data(sc_col_data),
+    .sc_arm_a_mask(sc_arm_a_mask),
+    .sc_arm_b_mask(sc_arm_b_mask),
+    .window_value({
+      g_look[3].value_flat, g_look[2].value_flat, g_look[1].value_flat, g_look[0].value_flat
+    }),
+    .window_tag({g_look[3].tag_flat, g_look[2].tag_flat, g_look[1].tag_flat, g_look[0].tag_flat}),
+    .window_empty({
+      g_look[3].u_window.empty_reg,
+      g_look[2].u_window.empty_reg,
+      g_look[1].u_window.empty_reg,
+      g_look[0].u_window.empty_reg
+    }),
+    .split_valid(g_look[0].u_select.s2_valid_reg),
+    .split_lane(g_look[0].u_select.s2_lane_reg),
+    .split_doppler(g_look[0].doppler_sorted),
+    .split_count(g_look[0].u_select.s2_count_reg),
+    .split_kp(g_look[0].u_select.s2_kp_reg),
+    .split_range_n(g_look[0].u_select.s2_range_n_reg),
+    .split_ok(g_look[0].u_select.u_split.split_ok),
+    .taken_valid(g_look[0].u_select.s3_valid_reg),
+    .taken({
+      g_look[3].u_select.u_split.s3_first_reg,
+      g_look[2].u_select.u_split.s3_first_reg,
+      g_look[1].u_select.u_split.s3_first_reg,
+      g_look[0].u_select.u_split.s3_first_reg
+    }),
+    .look_valid(look_valid),
+    .os_look(os_look)
 );

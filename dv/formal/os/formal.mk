@@ -1,4 +1,7 @@
-# Sorted window proof, unbounded by k-induction, and its reach check
+# Sorted window proof, unbounded by k-induction, and its reach check. The
+# select proofs follow: rank, sum, sorting network and compare, each by
+# k-induction of depth 10, and their reach check (select.sby says at which
+# sizes). Together they take a little over two minutes on two cores.
 
 FORMAL_JOBS += formal-os
 
@@ -10,3 +13,4 @@ OS_FORMAL_DIR := $(BUILD_DIR)/formal/os
 formal-os:
 	@mkdir -p $(OS_FORMAL_DIR)
 	+TMPDIR=/tmp sby -f --prefix $(OS_FORMAL_DIR)/os dv/formal/os/os.sby prove reach
+	+TMPDIR=/tmp sby -f --prefix $(OS_FORMAL_DIR)/select dv/formal/os/select.sby rank sum network compare reach

@@ -1,4 +1,4 @@
-// Unit testbench of anm_os against a sort of every window in the testbench
+// Unit testbench of anm_os against a sort of every CUT's training words
 
 `include "anm_defs.vh"
 
@@ -9,8 +9,10 @@ module tb_anm_os;
   localparam int LOOKS = `ANM_MAX_LOOKS;
   localparam int LATENCY = `ANM_CELL_LATENCY;
   localparam int LOOK_W = `ANM_OS_LOOK_W;
-  localparam int MAX_N = 2 * `ANM_MAX_TR;
+  localparam int MAX_N = 2 * `ANM_MAX_TR + 2 * `ANM_MAX_TD;
   localparam int MAX_R = 96;
+  localparam int ROWS = `ANM_SLOTS;
+  localparam int MAX_T = 2 * `ANM_MAX_TD;
 
   logic                                     clk;
   logic                                     rst_n = 1'b0;
@@ -25,6 +27,9 @@ module tb_anm_os;
   logic [                   `ANM_COL_W-1:0] sc_lead_col = '0;
   logic                                     sc_lead_valid = 1'b0;
   logic [              `ANM_LOOK_BUS_W-1:0] sc_lead_data = '0;
+  logic [              `ANM_SCAN_BUS_W-1:0] sc_col_data = '0;
+  logic [                   `ANM_SLOTS-1:0] sc_arm_a_mask = '0;
+  logic [                   `ANM_SLOTS-1:0] sc_arm_b_mask = '0;
   logic [`ANM_MAX_LOOKS*`ANM_OS_LOOK_W-1:0] os_look;
 
   anm_os dut (
@@ -41,6 +46,9 @@ module tb_anm_os;
       .sc_lead_col  (sc_lead_col),
       .sc_lead_valid(sc_lead_valid),
       .sc_lead_data (sc_lead_data),
+      .sc_col_data  (sc_col_data),
+      .sc_arm_a_mask(sc_arm_a_mask),
+      .sc_arm_b_mask(sc_arm_b_mask),
       .os_look      (os_look)
   );
 
@@ -61,10 +69,14 @@ module tb_anm_os;
     end
   end
 
-  // Job and row
-  int num_looks, range_size, tr, gr, rank_k;
+  // Job and row. The Doppler words of column c are doppler_map[l][c][0..2Td-1],
+  // the lower arm first, and the row's arms start at slot arm_start.
+  int num_looks, range_size, tr, gr, td, gd, rank_k;
+  bit two_d;
   int gap_percent;
+  int arm_start;
   bit [31:0] row_map[LOOKS][MAX_R];
+  bit [31:0] doppler_map[LOOKS][MAX_R][MAX_T];
 
   // Expected bundles in order of their cycle
   typedef struct packed {
@@ -82,7 +94,8 @@ module tb_anm_os;
   int      bundles;
   int      hold_checks;
 
-  // Reference: sort the training cells of CUT r
+  // Reference: sort the training cells of CUT r, with its Doppler words for
+  // the 2D estimators
   function automatic logic [LOOK_W-1:0] reference(int look, int r);
     longint unsigned cells[$];
     longint unsigned sum;
@@ -95,6 +108,9 @@ module tb_anm_os;
     for (int c = r + gr + 1; c <= r + gr + tr; c++) begin
       if (c < range_size) cells.push_back(longint'(row_map[look][c]));
     end
+    if (two_d) begin
+      for (int k = 0; k < 2 * td; k++) cells.push_back(longint'(doppler_map[look][r][k]));
+    end
     cells.sort();
     n   = cells.size();
     kp  = kprime(n);
@@ -106,14 +122,20 @@ module tb_anm_os;
     result[`ANM_OS_KTH] = kth;
     result[`ANM_OS_N] = 7'(n);
     result[`ANM_OS_KP] = 7'(kp);
-    result[`ANM_OS_SUM] = sum[37:0];
+    result[`ANM_OS_SUM] = sum[38:0];
     return result;
   endfunction
 
-  // k' = ceil(k*n/(2*Tr))
+  // k' = ceil(k*n/N), N = 2*Tr, or 2*Tr+2*Td for the 2D estimators
   function automatic int kprime(int n);
-    return (rank_k * n + 2 * tr - 1) / (2 * tr);
+    int span;
+    span = 2 * tr + (two_d ? 2 * td : 0);
+    return (rank_k * n + span - 1) / span;
   endfunction
+
+  // Word draws: 0 full range, 1 small values with many ties, 2 the extremes,
+  // 3 a mix of those per word, 4 a saturated map and 5 one value per row
+  bit [31:0] row_value;
 
   function automatic bit [31:0] draw(int mode);
     int pick;
@@ -121,6 +143,8 @@ module tb_anm_os;
     case (pick)
       0: return $urandom();
       1: return 32'($urandom_range(0, 3));
+      4: return 32'hFFFF_FFFF;
+      5: return row_value;
       default: begin
         case ($urandom_range(
             0, 3
@@ -201,27 +225,43 @@ module tb_anm_os;
     end
   endtask
 
-  task automatic start_job(int looks, int range_in, int tr_in, int gr_in, int k_in);
+  // The estimator only tells os whether to rank the Doppler words, so the
+  // jobs of each kind take its two codes in turn
+  int jobs_started = 0;
+
+  task automatic start_job(int looks, int range_in, int tr_in, int gr_in, int k_in, bit two_d_in,
+                           int td_in);
     num_looks  = looks;
     range_size = range_in;
     tr         = tr_in;
     gr         = gr_in;
     rank_k     = k_in;
+    two_d      = two_d_in;
+    td         = td_in;
+    gd         = $urandom_range(0, 3);
     @(negedge clk);
-    sc_valid                 = 1'b0;
-    job_cfg                  = '0;
-    job_cfg[`ANM_JOB_LOOKS]  = 3'(looks);
-    job_cfg[`ANM_JOB_EST]    = `ANM_EST_OS;
+    sc_valid                = 1'b0;
+    job_cfg                 = '0;
+    job_cfg[`ANM_JOB_LOOKS] = 3'(looks);
+    if (two_d_in) begin
+      job_cfg[`ANM_JOB_EST] = (jobs_started % 2 == 0) ? `ANM_EST_OS2D : `ANM_EST_CMLD2D;
+    end else begin
+      job_cfg[`ANM_JOB_EST] = (jobs_started % 2 == 0) ? `ANM_EST_OS : `ANM_EST_CMLD;
+    end
+    jobs_started++;
     job_cfg[`ANM_JOB_RANGE]  = 10'(range_in);
     job_cfg[`ANM_JOB_TR]     = 6'(tr_in);
     job_cfg[`ANM_JOB_GR]     = 3'(gr_in);
     job_cfg[`ANM_JOB_OSK]    = 7'(k_in);
-    job_cfg[`ANM_JOB_TD]     = 4'($urandom_range(0, 8));
+    job_cfg[`ANM_JOB_TD]     = 4'(td_in);
+    job_cfg[`ANM_JOB_GD]     = 2'(gd);
     job_cfg[`ANM_JOB_CENSOR] = $urandom();
     job_clear                = 1'b1;
     @(negedge clk);
     job_clear = 1'b0;
-    for (int n = 0; n <= MAX_N; n++) begin
+    // Most jobs write only the entries up to their own N, which saves about
+    // a third of the run, and every fourth writes all of them as ctl does
+    for (int n = 0; n <= ((jobs_started % 4 == 1) ? MAX_N : 2 * tr_in + 2 * td_in); n++) begin
       kp_wr_en   = 1'b1;
       kp_wr_addr = 7'(n);
       kp_wr_data = 7'(kprime(n));
@@ -231,13 +271,42 @@ module tb_anm_os;
     idle($urandom_range(0, 4));
   endtask
 
+  // Column data of a step whose window column is c. The arm slots hold the
+  // column's Doppler words and every other slot holds noise, which os must
+  // not read.
+  task automatic drive_column(int c);
+    int b_start;
+    b_start = arm_start + td + 2 * gd + 1;
+    sc_arm_a_mask = '0;
+    sc_arm_b_mask = '0;
+    for (int s = 0; s < ROWS; s++) begin
+      for (int l = 0; l < LOOKS; l++) sc_col_data[(s*LOOKS+l)*32+:32] = $urandom();
+    end
+    for (int k = 0; k < td; k++) begin
+      int slot_a, slot_b;
+      slot_a = (arm_start + k) % ROWS;
+      slot_b = (b_start + k) % ROWS;
+      sc_arm_a_mask[slot_a] = 1'b1;
+      sc_arm_b_mask[slot_b] = 1'b1;
+      for (int l = 0; l < LOOKS; l++) begin
+        if (c >= 0 && c < range_size) begin
+          sc_col_data[(slot_a*LOOKS+l)*32+:32] = doppler_map[l][c][k];
+          sc_col_data[(slot_b*LOOKS+l)*32+:32] = doppler_map[l][c][td+k];
+        end
+      end
+    end
+  endtask
+
   // One row. Stops after stop_at steps when stop_at is not negative.
   task automatic run_row(int mode, int stop_at);
     int last;
-    last = range_size - 1 + gr + tr;
+    last      = range_size - 1 + gr + tr;
+    arm_start = $urandom_range(0, ROWS - 1);
+    row_value = draw($urandom_range(0, 2));
     for (int l = 0; l < LOOKS; l++) begin
       for (int c = 0; c < MAX_R; c++) begin
         row_map[l][c] = (l < num_looks && c < range_size) ? draw(mode) : 32'd0;
+        for (int k = 0; k < MAX_T; k++) doppler_map[l][c][k] = draw(mode);
       end
     end
     for (int q = 0; q <= last; q++) begin
@@ -252,6 +321,7 @@ module tb_anm_os;
       for (int l = 0; l < LOOKS; l++) begin
         sc_lead_data[l*32+:32] = (q < range_size) ? row_map[l][q] : $urandom();
       end
+      drive_column(q - gr - tr + 1);
       if (q >= gr + tr) begin
         expect_t e;
         e.due = cycle + LATENCY;
@@ -275,22 +345,40 @@ module tb_anm_os;
     end
   endtask
 
-  task automatic run_job(int looks, int range_in, int tr_in, int gr_in, int k_in, int rows);
-    start_job(looks, range_in, tr_in, gr_in, k_in);
+  // Row draws, the saturated and constant rows one in ten each
+  function automatic int row_mode();
+    int pick;
+    pick = $urandom_range(0, 19);
+    if (pick < 2) return 4;
+    if (pick < 4) return 5;
+    return pick % 4;
+  endfunction
+
+  task automatic run_job(int looks, int range_in, int tr_in, int gr_in, int k_in, int rows,
+                         bit two_d_in = 1'b0, int td_in = -1, int mode_in = -1);
+    start_job(looks, range_in, tr_in, gr_in, k_in, two_d_in, (td_in < 0) ? $urandom_range(0, 8
+              ) : td_in);
     for (int row = 0; row < rows; row++) begin
-      run_row($urandom_range(0, 3), -1);
+      run_row((mode_in < 0) ? row_mode() : mode_in, -1);
       idle($urandom_range(0, 3));
     end
     drain();
   endtask
 
-  task automatic random_job(int rows);
-    int t, g, low, high;
+  // Smallest range that holds the window, plus a few cells
+  function automatic int short_range(int t, int g);
+    return 2 * (t + g) + 1 + $urandom_range(0, 8);
+  endfunction
+
+  task automatic random_job(int rows, bit two_d_in);
+    int t, g, d, low, high;
     t    = $urandom_range(1, 32);
     g    = $urandom_range(0, 4);
+    d    = $urandom_range(0, 8);
     low  = 2 * (t + g) + 1;
     high = (low > 64) ? low + 8 : 64;
-    run_job($urandom_range(1, 4), $urandom_range(low, high), t, g, $urandom_range(1, 2 * t), rows);
+    run_job($urandom_range(1, 4), $urandom_range(low, high), t, g, $urandom_range(
+            1, 2 * t + (two_d_in ? 2 * d : 0)), rows, two_d_in, d);
   endtask
 
   initial begin
@@ -303,7 +391,7 @@ module tb_anm_os;
     rst_n = 1'b1;
     idle(2);
 
-    // Back to back steps, then gaps
+    // Range-only estimators, back to back steps, then gaps
     gap_percent = 0;
     run_job(4, 73, 32, 4, 64, 2);
     run_job(4, 80, 32, 4, 1, 2);
@@ -315,28 +403,92 @@ module tb_anm_os;
     gap_percent = 30;
     run_job(4, 73, 32, 4, 37, 2);
     run_job(4, 64, 8, 3, 5, 3);
-
-    // Random jobs
-    for (int job = 0; job < 40; job++) begin
+    for (int job = 0; job < 20; job++) begin
       gap_percent = (job % 3 == 0) ? 0 : 25;
-      random_job($urandom_range(1, 3));
+      random_job($urandom_range(1, 3), 1'b0);
+    end
+
+    // 2D at the range edges where ranks are missing: Tr = 6, Td = 2 and
+    // K = 12 or 14, so k' passes the range words the map holds
+    for (int rep = 0; rep < 4; rep++) begin
+      gap_percent = (rep % 2 == 0) ? 0 : 25;
+      run_job(4, 13, 6, 0, 12, 2, 1'b1, 2);
+      run_job(4, 13, 6, 0, 14, 2, 1'b1, 2);
+      run_job(4, 20, 6, 1, 12, 1, 1'b1, 2);
+      run_job(4, 20, 6, 1, 14, 1, 1'b1, 2);
+    end
+
+    // Full and fullest 2D windows
+    gap_percent = 0;
+    run_job(4, 73, 32, 4, 80, 2, 1'b1, 8);
+    run_job(4, 73, 32, 4, 1, 2, 1'b1, 8);
+    run_job(4, 80, 32, 4, 41, 2, 1'b1, 8);
+    run_job(4, 3, 1, 0, 18, 3, 1'b1, 8);
+    run_job(4, 3, 1, 0, 1, 3, 1'b1, 8);
+
+    // Saturated maps, where the sum of 80 words needs all 39 bits
+    run_job(4, 73, 32, 4, 80, 1, 1'b1, 8, 4);
+    run_job(4, 80, 32, 4, 41, 1, 1'b1, 8, 4);
+    run_job(4, 73, 32, 4, 64, 1, 1'b0, 8, 4);
+    run_job(4, 20, 6, 1, 14, 1, 1'b1, 2, 4);
+
+    // Every Tr with every Td, K at random
+    for (int t = 1; t <= 32; t++) begin
+      for (int d = 0; d <= 8; d++) begin
+        int g;
+        g = $urandom_range(0, 4);
+        gap_percent = ((t + d) % 3 == 0) ? 25 : 0;
+        run_job($urandom_range(1, 4), short_range(t, g), t, g, $urandom_range(1, 2 * t + 2 * d), 1,
+                1'b1, d);
+      end
+    end
+
+    // Every K for a few windows
+    begin
+      automatic int sweep_tr[5] = '{1, 6, 32, 3, 16};
+      automatic int sweep_td[5] = '{8, 2, 8, 5, 0};
+      for (int w = 0; w < 5; w++) begin
+        for (int k = 1; k <= 2 * (sweep_tr[w] + sweep_td[w]); k++) begin
+          int g;
+          g = $urandom_range(0, 4);
+          gap_percent = (k % 4 == 0) ? 25 : 0;
+          run_job($urandom_range(1, 4), short_range(sweep_tr[w], g), sweep_tr[w], g, k, 1, 1'b1,
+                  sweep_td[w]);
+        end
+      end
+    end
+
+    // Every K at Tr = 2 for every Td, so K passes 2*Tr inside the map
+    for (int d = 0; d <= 8; d++) begin
+      for (int k = 1; k <= 4 + 2 * d; k++) begin
+        int g;
+        g = $urandom_range(0, 1);
+        gap_percent = (k % 3 == 0) ? 25 : 0;
+        run_job($urandom_range(1, 4), short_range(2, g), 2, g, k, 1, 1'b1, d);
+      end
+    end
+
+    // Random 2D jobs
+    for (int job = 0; job < 30; job++) begin
+      gap_percent = (job % 3 == 0) ? 0 : 25;
+      random_job($urandom_range(1, 3), 1'b1);
     end
     drain();
 
     // Rows abandoned mid-way, followed by a new row and by a cleared job
     gap_percent = 10;
-    start_job(4, 50, 12, 2, 7);
+    start_job(4, 50, 12, 2, 7, 1'b1, 6);
     run_row(3, 30);
     drain();
     run_row(1, -1);
     drain();
     run_row(2, 20);
     drain();
-    run_job(4, 50, 12, 2, 7, 2);
+    run_job(4, 50, 12, 2, 7, 2, 1'b1, 6);
     drain();
 
     // Reset in mid-row, then a new job straight away
-    start_job(4, 64, 20, 3, 40);
+    start_job(4, 64, 20, 3, 40, 1'b1, 3);
     run_row(0, 35);
     idle(3);
     @(negedge clk);
@@ -346,6 +498,7 @@ module tb_anm_os;
     idle(3);
     @(negedge clk);
     rst_n = 1'b1;
+    run_job(4, 64, 20, 3, 40, 2, 1'b1, 3);
     run_job(4, 64, 20, 3, 40, 2);
     drain();
 
