@@ -79,13 +79,14 @@ module anm_ctl #(
   localparam FILL_W = `ANM_FILL_W;
   localparam ACK_W = 11;
   localparam KP_W = `ANM_KP_W;
+  localparam SPAN_W = 8;
   localparam COPY_W = 9;
   localparam INIT_STEPS = ROW_W + 1;
   localparam [`ANM_BEATS_W-1:0] CELL_BEATS = `ANM_CELL_BEATS;
   localparam [COPY_W-1:0] ROW_LAST = TROW_ENTRIES - 1;
   localparam [31:0] POOL_ENTRIES_WORD = POOL_ENTRIES - 1;
   localparam [COPY_W-1:0] POOL_LAST = POOL_ENTRIES_WORD[COPY_W-1:0];
-  localparam [KP_W-1:0] KP_LAST = 2 * `ANM_MAX_TR;
+  localparam [KP_W-1:0] KP_LAST = 2 * `ANM_MAX_TR + 2 * `ANM_MAX_TD;
   localparam [31:0] MAX_RANGE_WORD = MAX_RANGE;
   localparam [31:0] MAX_DOPPLER_WORD = MAX_DOPPLER;
 
@@ -175,8 +176,11 @@ module anm_ctl #(
   // Configuration check
   wire [7:0] range_span = {1'b0, job_tr, 1'b0} + {4'd0, job_gr, 1'b0} + 8'd1;
   wire [5:0] doppler_span = {1'b0, job_td, 1'b0} + {3'd0, job_gd, 1'b0} + 6'd1;
-  wire [7:0] os_span = {1'b0, job_tr, 1'b0};
-  wire os_rank_used = (job_est == `ANM_EST_OS) || (job_est == `ANM_EST_CMLD);
+  wire two_d = (job_est == `ANM_EST_OS2D) || (job_est == `ANM_EST_CMLD2D);
+  wire os_rank_used = (job_est == `ANM_EST_OS) || (job_est == `ANM_EST_CMLD) || two_d;
+  wire [SPAN_W-1:0] range_train = {1'b0, job_tr, 1'b0};
+  wire [SPAN_W-1:0] doppler_train = two_d ? {3'd0, job_td, 1'b0} : {SPAN_W{1'b0}};
+  wire [SPAN_W-1:0] os_span = range_train + doppler_train;
   wire [`ANM_CFGERR_W-1:0] check;
 
   assign check[`ANM_CFGERR_LOOKS] = (job_looks == 3'd0) || (job_looks > LOOKS);
@@ -189,7 +193,7 @@ module anm_ctl #(
       (job_gr > `ANM_MAX_GR) || (job_td > `ANM_MAX_TD);
   assign check[`ANM_CFGERR_RSPAN] = ({2'd0, range_span} > job_range);
   assign check[`ANM_CFGERR_DSPAN] = ({3'd0, doppler_span} > job_doppler);
-  assign check[`ANM_CFGERR_EST] = (job_est == 3'd7);
+  assign check[`ANM_CFGERR_EST] = (job_est > `ANM_EST_CMLD2D);
   assign check[`ANM_CFGERR_FUSE] = !job_pooled && ((job_fuse_k == 3'd0) || (job_fuse_k > job_looks));
   assign check[`ANM_CFGERR_OSK] = os_rank_used && ((job_osk == 7'd0) || ({1'b0, job_osk} > os_span));
   assign check[`ANM_CFGERR_CAP] = (job_cap == 13'd0) || (job_cap > `ANM_MAX_CAP);
@@ -205,7 +209,6 @@ module anm_ctl #(
   wire [4:0] window_sum = {1'b0, job_td} + {3'd0, job_gd};
   wire [4:0] window_rows = (window_sum == 5'd0) ? 5'd1 : window_sum;
   wire [`ANM_BEATS_W-1:0] range_ext = {{(`ANM_BEATS_W - RANGE_W) {1'b0}}, job_range};
-  wire [KP_W-1:0] kp_span = {job_tr, 1'b0};
 
   reg [`ANM_CFGERR_W-1:0] cfg_err_reg;
   reg [1:0] last_look_reg;
@@ -221,8 +224,8 @@ module anm_ctl #(
   reg pooled_reg;
   reg [4:0] trow_reg;
   reg [2:0] pregion_reg;
-  reg [KP_W-1:0] kp_span_reg;
-  reg [KP_W-1:0] kp_step_reg;
+  reg [SPAN_W-1:0] kp_span_reg;
+  reg [SPAN_W-1:0] kp_step_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -249,8 +252,8 @@ module anm_ctl #(
       pooled_reg <= job_pooled;
       trow_reg <= job_trow;
       pregion_reg <= job_pregion;
-      kp_span_reg <= kp_span;
-      kp_step_reg <= (job_osk > kp_span) ? kp_span : job_osk;
+      kp_span_reg <= os_span;
+      kp_step_reg <= ({1'b0, job_osk} > os_span) ? os_span : {1'b0, job_osk};
     end
   end
 
@@ -366,16 +369,18 @@ module anm_ctl #(
     end
   end
 
-  // k' table: k' = ceil(k*n/N) for n = 0..64 with N = 2*Tr. We step k*n = q*N + rem
-  // by adding k each entry, which needs one subtraction because k is capped at N.
+  // k' table: k' = ceil(k*n/N) for n = 0..80, with N = 2*Tr, or 2*Tr+2*Td for the
+  // 2D estimators. We step k*n = q*N + rem by adding k each entry, which needs
+  // one subtraction because k is capped at N. The table runs only for a job that
+  // passed its checks, so N <= 80 and rem+k stays below 160.
   reg kp_active_reg;
   reg [KP_W-1:0] kp_n_reg;
   reg [KP_W-1:0] kp_quot_reg;
-  reg [KP_W-1:0] kp_rem_reg;
+  reg [SPAN_W-1:0] kp_rem_reg;
   reg kp_wr_en_reg;
   reg [KP_W-1:0] kp_wr_addr_reg;
   reg [KP_W-1:0] kp_wr_data_reg;
-  wire [KP_W-1:0] kp_sum = kp_rem_reg + kp_step_reg;
+  wire [SPAN_W-1:0] kp_sum = kp_rem_reg + kp_step_reg;
   wire kp_wrap = (kp_sum >= kp_span_reg);
 
   always @(posedge clk) begin
@@ -396,14 +401,14 @@ module anm_ctl #(
     if (copy_start) begin
       kp_n_reg <= {KP_W{1'b0}};
       kp_quot_reg <= {KP_W{1'b0}};
-      kp_rem_reg <= {KP_W{1'b0}};
+      kp_rem_reg <= {SPAN_W{1'b0}};
     end else if (kp_active_reg) begin
       kp_n_reg <= kp_n_reg + 1'b1;
       kp_quot_reg <= kp_quot_reg + {{(KP_W - 1) {1'b0}}, kp_wrap};
       kp_rem_reg <= kp_wrap ? kp_sum - kp_span_reg : kp_sum;
     end
     kp_wr_addr_reg <= kp_n_reg;
-    kp_wr_data_reg <= kp_quot_reg + {{(KP_W - 1) {1'b0}}, (kp_rem_reg != {KP_W{1'b0}})};
+    kp_wr_data_reg <= kp_quot_reg + {{(KP_W - 1) {1'b0}}, (kp_rem_reg != {SPAN_W{1'b0}})};
   end
 
   // Row base addresses. During the copy each look's first fill row base,

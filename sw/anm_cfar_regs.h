@@ -40,7 +40,7 @@
 #define ANM_CM_SHIFT_MIN       1u
 #define ANM_CM_SHIFT_MAX       8u
 
-#define ANM_ID_VALUE           0x414E4D02u
+#define ANM_ID_VALUE           0x414E4D03u
 
 /* Register offsets */
 #define ANM_REG_ID             0x0000u
@@ -205,12 +205,14 @@
 #define ANM_EST_CC             4u
 #define ANM_EST_OS             5u
 #define ANM_EST_CMLD           6u
+#define ANM_EST_OS2D           7u
+#define ANM_EST_CMLD2D         8u
 
 /* JOB_CTRL */
 #define ANM_JC_LOOKS_SHIFT     0u
 #define ANM_JC_LOOKS_MASK      0x00000007u
 #define ANM_JC_EST_SHIFT       4u
-#define ANM_JC_EST_MASK        0x00000070u
+#define ANM_JC_EST_MASK        0x000000F0u
 #define ANM_JC_FUSE_K_SHIFT    8u
 #define ANM_JC_FUSE_K_MASK     0x00000700u
 #define ANM_JC_POOLED          (1u << 11)

@@ -126,7 +126,8 @@ module anm_ctl_bound_chk #(
   wire job_bad = (job_cfg[`ANM_JOB_LOOKS] == 3'd0) || (job_cfg[`ANM_JOB_LOOKS] > `ANM_MAX_LOOKS) ||
       (job_cfg[`ANM_JOB_RANGE] == '0) || (job_cfg[`ANM_JOB_DOPPLER] == '0) ||
       (job_cfg[`ANM_JOB_CAP] == '0) || (job_cfg[`ANM_JOB_CAP] > `ANM_MAX_CAP) ||
-      (job_cfg[`ANM_JOB_EST] == 3'd7) || (|rec_base[4:0]) || (|snap_base[4:0]) || short_stride;
+      (job_cfg[`ANM_JOB_EST] > `ANM_EST_CMLD2D) || (|rec_base[4:0]) || (|snap_base[4:0]) ||
+      short_stride;
 
   wire config_end = job_end && (end_status == `ANM_RES_CONFIG);
 
@@ -161,9 +162,10 @@ module anm_ctl_bound_chk #(
     bad[3] = (tr == 0) || (tr > 32) || (gr > 4) || (td > 8);
     bad[4] = range_cells < 2 * (tr + gr) + 1;
     bad[5] = 2 * (td + gd) + 1 > doppler;
-    bad[6] = (est == 7);
+    bad[6] = (est > 8);
     bad[7] = !pooled && ((fuse_k == 0) || (fuse_k > looks));
     bad[8] = ((est == 5) || (est == 6)) && ((osk == 0) || (osk > 2 * tr));
+    if ((est == 7) || (est == 8)) bad[8] = (osk == 0) || (osk > 2 * tr + 2 * td);
     bad[9] = (cap == 0) || (cap > 4096);
     base = cfg[`ANM_JOB_REC_BASE];
     if (base[4:0] != 0) bad[10] = 1'b1;
@@ -270,7 +272,7 @@ module anm_ctl_bound_chk #(
   // between map row acks while one is owed, and the frame drain after the
   // last read-back command. Here we measure C, A and E in the run and check
   // the same bound at every DONE end.
-  localparam int KP_ENTRIES = 2 * `ANM_MAX_TR + 1;
+  localparam int KP_ENTRIES = 2 * `ANM_MAX_TR + 2 * `ANM_MAX_TD + 1;
 
   logic [31:0] age;
   logic [31:0] cmd_wait;

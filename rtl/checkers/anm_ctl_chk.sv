@@ -5,6 +5,10 @@
 module anm_ctl_chk (
     input logic                      clk,
     input logic                      rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the estimator, window and rank fields are checked
+    input logic [    `ANM_JOB_W-1:0] job_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                      job_pending,
     input logic                      job_start,
     input logic                      job_clear,
@@ -19,6 +23,8 @@ module anm_ctl_chk (
     input logic                      tbl_rd_en,
     input logic                      sh_wr_en,
     input logic                      kp_wr_en,
+    input logic [`ANM_KP_ADDR_W-1:0] kp_wr_addr,
+    input logic [     `ANM_KP_W-1:0] kp_wr_data,
     input logic                      rd0_cmd_valid,
     input logic                      rd0_cmd_ready,
     input logic [   `ANM_ADDR_W-1:0] rd0_cmd_addr,
@@ -157,6 +163,50 @@ module anm_ctl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tbl_rd_en |-> table_busy)
   else $error("table read without table_busy");
 
+  // k' table: entries n = 0 to 80 in order, each ceil(K*n/N) for a rank estimator
+  localparam int KP_ENTRIES = 2 * `ANM_MAX_TR + 2 * `ANM_MAX_TD + 1;
+
+  int kp_writes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      kp_writes <= 0;
+    end else if (kp_wr_en) begin
+      kp_writes <= kp_writes + 1;
+    end
+  end
+
+  function automatic int kp_expected(input logic [`ANM_JOB_W-1:0] cfg, input int n);
+    int est;
+    int rank;
+    int span;
+    est  = int'(cfg[`ANM_JOB_EST]);
+    rank = int'(cfg[`ANM_JOB_OSK]);
+    span = 2 * int'(cfg[`ANM_JOB_TR]);
+    if ((est == 7) || (est == 8)) span += 2 * int'(cfg[`ANM_JOB_TD]);
+    if (span == 0) return 0;
+    return (rank * n + span - 1) / span;
+  endfunction
+
+  wire [`ANM_EST_W-1:0] job_est = job_cfg[`ANM_JOB_EST];
+  wire rank_job = (job_est >= `ANM_EST_OS) && (job_est <= `ANM_EST_CMLD2D);
+  int kp_want;
+
+  assign kp_want = kp_expected(job_cfg, int'(kp_wr_addr));
+
+  a_kp_order :
+  assert property (@(posedge clk) disable iff (!rst_n) kp_wr_en |-> int'(kp_wr_addr) == kp_writes)
+  else $error("k' entry %0d written out of order", $sampled(kp_wr_addr));
+
+  a_kp_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kp_wr_en && rank_job |-> int'(kp_wr_data) == kp_want)
+  else $error("k' entry %0d is not ceil(K*n/N) = %0d", $sampled(kp_wr_addr), $sampled(kp_want));
+
+  a_kp_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_run) |-> kp_writes == KP_ENTRIES)
+  else $error("run state after %0d k' entries, not %0d", $sampled(kp_writes), KP_ENTRIES);
+
   // Unwind
   a_unwind_drain :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -175,6 +225,7 @@ endmodule
 bind anm_ctl anm_ctl_chk u_ctl_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .job_cfg         (job_cfg),
     .job_pending     (job_pending),
     .job_start       (job_start),
     .job_clear       (job_clear),
@@ -189,6 +240,8 @@ bind anm_ctl anm_ctl_chk u_ctl_chk (
     .tbl_rd_en       (tbl_rd_en),
     .sh_wr_en        (sh_wr_en),
     .kp_wr_en        (kp_wr_en),
+    .kp_wr_addr      (kp_wr_addr),
+    .kp_wr_data      (kp_wr_data),
     .rd0_cmd_valid   (rd0_cmd_valid),
     .rd0_cmd_ready   (rd0_cmd_ready),
     .rd0_cmd_addr    (rd0_cmd_addr),

@@ -8,7 +8,12 @@ module anm_ctl_formal #(
     // job. PROGRESS = 1 adds progress on the normal path. REACH picks the
     // goal of a reach run and turns the properties off.
     parameter PROGRESS = 0,
-    parameter REACH = 0
+    parameter REACH = 0,
+    // A frame of at most 4 cells by 3 rows keeps the run short, and every
+    // valid job then has W = 1. The k' table proof raises both, so that the
+    // span checks let Tr and Td reach their limits.
+    parameter MAX_RANGE = 4,
+    parameter MAX_DOPPLER = 3
 ) (
     input logic clk,
 
@@ -27,7 +32,7 @@ module anm_ctl_formal #(
 
     // Job fields, sampled at job_start
     input logic [ 2:0] looks_in,
-    input logic [ 2:0] est_in,
+    input logic [ 3:0] est_in,
     input logic [ 2:0] fuse_k_in,
     input logic        pooled_in,
     input logic [ 9:0] range_in,
@@ -46,17 +51,13 @@ module anm_ctl_formal #(
     input logic [ 3:0] cm_out_misaligned_in
 );
 
-  // Sizes: a frame of at most 4 cells by 3 rows keeps the run short, and
-  // every valid job then has W = 1
-  localparam int MAX_RANGE = 4;
-  localparam int MAX_DOPPLER = 3;
   localparam int LOOKS = `ANM_MAX_LOOKS;
 
   // Table copy lengths of the proof build: a threshold row of 32 entries and
-  // a pooled region of 64, so both outlast the 65 k' entries when pooled
+  // a pooled region of 64, so both outlast the 81 k' entries when pooled
   localparam int TROW_ENTRIES = 32;
   localparam int POOL_ENTRIES = 64;
-  localparam int KP_ENTRIES = 2 * `ANM_MAX_TR + 1;
+  localparam int KP_ENTRIES = 2 * `ANM_MAX_TR + 2 * `ANM_MAX_TD + 1;
 
   // Environment latencies in cycles
   localparam int D_AXI = 4;
@@ -82,7 +83,7 @@ module anm_ctl_formal #(
   // Job shadow: new fields appear the cycle after job_start and hold until
   // the next job_start
   logic [2:0] looks_reg;
-  logic [2:0] est_reg;
+  logic [3:0] est_reg;
   logic [2:0] fuse_k_reg;
   logic pooled_reg;
   logic [9:0] range_reg;
@@ -425,8 +426,9 @@ module anm_ctl_formal #(
   endgenerate
 
   // Config errors the wrapper can see for itself: looks, sizes, cap,
-  // estimator 7, a short stride on a used look, the misaligned record base,
-  // and the clutter mode, shift and base alignment
+  // estimators 9 to 15, an OS rank out of 1 to N, a short stride on a used
+  // look, the misaligned record base, and the clutter mode, shift and base
+  // alignment
   logic short_stride;
   logic cm_misaligned;
 
@@ -448,10 +450,16 @@ module anm_ctl_formal #(
   wire cm_bad = (cm_mode_reg > 3'd4) || (cm_reads && (cm_shift_reg == '0 || cm_shift_reg > 4'd8)) ||
       cm_misaligned;
 
+  // OS rank: N is 2*Tr, or 2*Tr+2*Td for OS2D and CMLD2D
+  wire rank_job = (est_reg >= 4'd5) && (est_reg <= 4'd8);
+  wire two_d_job = (est_reg == 4'd7) || (est_reg == 4'd8);
+  wire [7:0] rank_span = {1'b0, tr_reg, 1'b0} + (two_d_job ? {3'd0, td_reg, 1'b0} : 8'd0);
+  wire osk_bad = rank_job && (osk_reg == '0 || {1'b0, osk_reg} > rank_span);
+
   wire job_bad = (looks_reg == 3'd0) || (looks_reg > 3'(LOOKS)) || (range_reg == '0) ||
       (range_reg > 10'(MAX_RANGE)) || (doppler_reg == '0) || (doppler_reg > 9'(MAX_DOPPLER)) ||
-      (cap_reg == '0) || (cap_reg > 13'(`ANM_MAX_CAP)) || (est_reg == 3'd7) || short_stride ||
-      misaligned_reg || cm_bad;
+      (cap_reg == '0) || (cap_reg > 13'(`ANM_MAX_CAP)) || (est_reg > 4'd8) || short_stride ||
+      misaligned_reg || cm_bad || osk_bad;
 
   wire config_end = job_end && (end_status == `ANM_RES_CONFIG);
 
@@ -625,6 +633,102 @@ module anm_ctl_formal #(
       assert (state != S_END || !status_config ||
               (job_age_reg == 3'd3 && !command_seen_reg && !run_seen_reg));
       h_end_clean : assert (state != S_END || u_ctl.status_reg != `ANM_RES_DONE || cfg_clean);
+    end
+  end
+
+  // 6. The k' table: entries n = 0 to 80 in order, all of them before the run
+  // state, and for an OS rank estimator each one k' = ceil(K*n/N), that is
+  // (k'-1)*N < K*n <= k'*N. Because K <= N, k' grows by 0 or 1 an entry, so
+  // we keep K*n and k'*N by adding K and N and need no multiplier.
+  logic [7:0] kp_count_reg;
+  logic [15:0] kp_product_reg;
+  logic [15:0] kp_top_reg;
+  logic [6:0] kp_last_reg;
+
+  wire [7:0] kp_step = ({1'b0, osk_reg} > rank_span) ? rank_span : {1'b0, osk_reg};
+  wire kp_grown = (kp_wr_data != kp_last_reg);
+  wire [15:0] kp_top = kp_top_reg + (kp_grown ? {8'd0, rank_span} : 16'd0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      kp_count_reg <= '0;
+      kp_product_reg <= '0;
+      kp_top_reg <= '0;
+      kp_last_reg <= '0;
+    end else if (kp_wr_en && kp_count_reg != 8'hFF) begin
+      kp_count_reg <= kp_count_reg + 1'b1;
+      kp_product_reg <= kp_product_reg + {8'd0, kp_step};
+      kp_top_reg <= kp_top;
+      kp_last_reg <= kp_wr_data;
+    end
+  end
+
+  // The sequencer's accumulator, K*n = q*N + rem, with both products kept
+  // here by addition
+  logic [15:0] kp_n_product_reg;
+  logic [15:0] kp_q_product_reg;
+
+  always_ff @(posedge clk) begin
+    if (!u_ctl.kp_active_reg) begin
+      kp_n_product_reg <= '0;
+      kp_q_product_reg <= '0;
+    end else begin
+      kp_n_product_reg <= kp_n_product_reg + {8'd0, u_ctl.kp_step_reg};
+      kp_q_product_reg <= kp_q_product_reg + (u_ctl.kp_wrap ? {8'd0, u_ctl.kp_span_reg} : 16'd0);
+    end
+  end
+
+  wire kp_loaded = job_open_reg && state != S_LOAD;
+  wire [15:0] kp_max = 16'(KP_ENTRIES - 1);
+  wire [6:0] kp_quot = u_ctl.kp_quot_reg;
+
+  always_comb begin
+    if (rst_n && REACH == 0) begin
+      p_kp_order : assert (!kp_wr_en || {1'b0, kp_wr_addr} == kp_count_reg);
+      p_kp_value :
+      assert (!kp_wr_en || !rank_job ||
+              ((kp_wr_addr != '0 || kp_wr_data == '0) &&
+               (kp_wr_data == kp_last_reg || kp_wr_data == kp_last_reg + 1'b1) &&
+               kp_product_reg <= kp_top && kp_product_reg + {8'd0, rank_span} > kp_top));
+      p_kp_length : assert (!job_run || kp_count_reg == 8'(KP_ENTRIES));
+
+      h_kp_check : assert (!kp_loaded || u_ctl.cfg_err_reg == u_ctl.check);
+      h_kp_span :
+      assert (!kp_loaded || !rank_job ||
+              (u_ctl.kp_span_reg == rank_span && u_ctl.kp_step_reg == kp_step));
+      h_kp_copy : assert (!(u_ctl.kp_active_reg || kp_wr_en) || state == S_COPY);
+      h_kp_count :
+      assert (!u_ctl.kp_active_reg ||
+              ({1'b0, u_ctl.kp_n_reg} == kp_count_reg + {7'd0, kp_wr_en} &&
+               u_ctl.kp_n_reg <= 7'(KP_ENTRIES - 1)));
+      h_kp_done :
+      assert (state != S_COPY || u_ctl.kp_active_reg ||
+              kp_count_reg + {7'd0, kp_wr_en} == 8'(KP_ENTRIES));
+      h_kp_run : assert (state != S_RUN || kp_count_reg == 8'(KP_ENTRIES));
+      h_kp_first :
+      assert (!u_ctl.kp_active_reg || kp_wr_en ||
+              (u_ctl.kp_n_reg == '0 && kp_quot == '0 && u_ctl.kp_rem_reg == '0 &&
+               kp_n_product_reg == '0 && kp_q_product_reg == '0 && kp_product_reg == '0 &&
+               kp_top_reg == '0 && kp_last_reg == '0));
+      // Bounds that keep the sums far from wrapping, as K and N are at most 80
+      h_kp_bound :
+      assert (!rank_job || (kp_count_reg <= 8'(KP_ENTRIES) && kp_last_reg <= kp_count_reg[6:0] &&
+                            kp_product_reg <= kp_max * 16'(kp_count_reg) &&
+                            kp_top_reg <= kp_max * 16'(kp_last_reg)));
+      h_kp_design_bound :
+      assert (!u_ctl.kp_active_reg || !rank_job ||
+              (kp_quot <= u_ctl.kp_n_reg && kp_n_product_reg <= kp_max * 16'(u_ctl.kp_n_reg) &&
+               kp_q_product_reg <= kp_max * 16'(kp_quot)));
+      if (u_ctl.kp_active_reg && kp_wr_en && rank_job) begin
+        h_kp_product : assert (kp_n_product_reg == kp_product_reg + {8'd0, kp_step});
+        h_kp_rem :
+        assert (kp_q_product_reg + {8'd0, u_ctl.kp_rem_reg} == kp_n_product_reg &&
+                u_ctl.kp_rem_reg < u_ctl.kp_span_reg);
+        h_kp_quot :
+        assert ((kp_quot + 1'b1 == kp_wr_data && kp_q_product_reg + {8'd0, rank_span} == kp_top) ||
+                (kp_quot == kp_wr_data && kp_q_product_reg == kp_top) ||
+                (kp_quot == kp_wr_data + 1'b1 && kp_q_product_reg == kp_top + {8'd0, rank_span}));
+      end
     end
   end
 
@@ -809,14 +913,16 @@ module anm_ctl_formal #(
 
   // Reach goals, run as BMC tasks that expect a failure: a frame that
   // completes, a config error, a timeout, an abort and a bus error each
-  // after the first read command, and a config error with the clutter shift
-  // and base bits both set
+  // after the first read command, a config error with the clutter shift
+  // and base bits both set, and a completed OS2D or CMLD2D frame with a rank
+  // above 2*Tr
   wire reach_config = job_end && end_status == `ANM_RES_CONFIG;
   wire reach_done = job_end && end_status == `ANM_RES_DONE;
   wire reach_timeout = job_end && end_status == `ANM_RES_TIMEOUT && command_seen_reg;
   wire reach_abort = job_end && end_status == `ANM_RES_ABORTED && command_seen_reg;
   wire reach_bus = job_end && end_status == `ANM_RES_BUS && command_seen_reg;
   wire reach_cm_config = reach_config && cfg_err[`ANM_CFGERR_CSHIFT] && cfg_err[`ANM_CFGERR_CALIGN];
+  wire reach_two_d = reach_done && two_d_job && ({1'b0, osk_reg} > {1'b0, tr_reg, 1'b0});
 
   always_comb begin
     if (rst_n) begin
@@ -827,6 +933,7 @@ module anm_ctl_formal #(
         4: r_abort : assert (!reach_abort);
         5: r_bus : assert (!reach_bus);
         6: r_cm_config : assert (!reach_cm_config);
+        7: r_two_d : assert (!reach_two_d);
         default: ;
       endcase
     end

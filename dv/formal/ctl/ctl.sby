@@ -3,15 +3,19 @@
 # watchdog budget, a drain of 4 cycles, and read commands taken within 2
 # cycles, map row acks within 4 and the frame drained within 4 on the normal
 # path. prove: the watchdog, abort, bus error and config error bounds (the
-# clutter mode, shift and base checks among them) and the run state rules,
-# k-induction of depth 4. bound_done: the DONE bound, k-induction of depth 3.
-# Both are unbounded. The reach tasks expect their goal to fail within 120
-# cycles: a completed frame, a config error, a timeout, an abort and a bus
-# error each after the first read command, and a config error that reports
-# the clutter shift and base checks together.
+# clutter mode, shift, base and OS rank checks among them), the run state
+# rules and the k' table entries, k-induction of depth 4. prove_size: the
+# same properties at MAX_RANGE 65 and MAX_DOPPLER 17, where Tr and Td reach
+# 32 and 8, so the k' table runs with N up to 80. bound_done: the DONE
+# bound, k-induction of depth 3. All three are unbounded. The reach tasks
+# expect their goal to fail within 120 cycles: a completed frame, a config
+# error, a timeout, an abort and a bus error each after the first read
+# command, a config error that reports the clutter shift and base checks
+# together, and a completed OS2D or CMLD2D frame with a rank above 2*Tr.
 
 [tasks]
-prove
+prove induct
+prove_size induct
 bound_done
 reach_done reach
 reach_config reach
@@ -19,10 +23,11 @@ reach_timeout reach
 reach_abort reach
 reach_bus reach
 reach_cm_config reach
+reach_two_d reach
 
 [options]
-prove: mode prove
-prove: depth 4
+induct: mode prove
+induct: depth 4
 bound_done: mode prove
 bound_done: depth 3
 reach: mode bmc
@@ -31,12 +36,13 @@ reach: expect fail
 timeout 600
 
 [engines]
-prove: smtbmc yices
+induct: smtbmc yices
 bound_done: smtbmc bitwuzla
 reach: abc bmc3
 
 [script]
 prove: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=0
+prove_size: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=0 -G MAX_RANGE=65 -G MAX_DOPPLER=17
 bound_done: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=1 -G REACH=0
 reach_done: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=1 -G REACH=1
 reach_timeout: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=2
@@ -44,6 +50,7 @@ reach_config: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_fo
 reach_abort: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=4
 reach_bus: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=5
 reach_cm_config: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=6
+reach_two_d: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=1 -G REACH=7
 prep -top anm_ctl_formal
 
 [files]

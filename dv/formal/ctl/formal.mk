@@ -9,4 +9,4 @@ CTL_FORMAL_DIR := $(BUILD_DIR)/formal/ctl
 .PHONY: formal-ctl
 formal-ctl:
 	@mkdir -p $(CTL_FORMAL_DIR)
-	+TMPDIR=/tmp sby -f --prefix $(CTL_FORMAL_DIR)/ctl dv/formal/ctl/ctl.sby prove bound_done reach_done reach_config reach_timeout reach_abort reach_bus reach_cm_config
+	+TMPDIR=/tmp sby -f --prefix $(CTL_FORMAL_DIR)/ctl dv/formal/ctl/ctl.sby prove prove_size bound_done reach_done reach_config reach_timeout reach_abort reach_bus reach_cm_config reach_two_d

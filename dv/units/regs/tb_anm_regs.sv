@@ -12,7 +12,7 @@ module tb_anm_regs;
   localparam CLK_HALF = 5;
 
   // Version 2 of the block, the first with the clutter map registers
-  localparam logic [31:0] ID_VALUE = 32'h414E_4D02;
+  localparam logic [31:0] ID_VALUE = 32'h414E_4D03;
 
   logic clk;
   logic rst_n = 1'b0;
