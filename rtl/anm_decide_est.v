@@ -3,7 +3,7 @@
 // From the window sums of a CUT we form, over six stages, the estimator's
 // noise sum Z, its divisor m, the table index n and whether a test is made at
 // all. GO and SO compare the half means by cross products, WCA weighs the
-// halves with UQ2.14 weights, and OS and CMLD take the sorted-window fields.
+// halves with UQ2.14 weights, and OS, CMLD and their 2D forms take the os fields.
 // Every product is formed from narrow partial products in one stage and
 // summed in the stages after it, to keep every carry chain short.
 
@@ -96,10 +96,21 @@ module anm_decide_est #(
     end
   end
 
-  // Stage 2: partial products. The weights drive well over a hundred
-  // multiplier inputs per bit, so they are taken a byte at a time to keep the
-  // arrays behind that load shallow. Part 2*i+j is byte j of the weight times
-  // half i of the sum.
+  // Weights of this look. They are static for a job, so the copy a cycle
+  // late is harmless, and keep stops synthesis from joining the four looks'
+  // copies back into one register that drives every multiplier.
+  (* keep *) reg [15:0] weight_a_local_reg;
+  (* keep *) reg [15:0] weight_b_local_reg;
+
+  always @(posedge clk) begin
+    weight_a_local_reg <= weight_a;
+    weight_b_local_reg <= weight_b;
+  end
+
+  // Stage 2: partial products. The weights drive dozens of multiplier inputs
+  // per bit, so they are taken a byte at a time to keep the arrays behind
+  // that load shallow. Part 2*i+j is byte j of the weight times half i of the
+  // sum.
   reg [   CA_W-1:0] cc_z_reg        [2:LAST];
   reg [  IDX_W-1:0] cc_n_reg        [2:LAST];
   reg [CPART_W-1:0] cross1_low_reg;
@@ -117,8 +128,8 @@ module anm_decide_est #(
     cross2_low_reg  <= h2_reg[1][SPLIT-1:0] * n1_reg[1];
     cross2_high_reg <= h2_reg[1][HALF_W-1:SPLIT] * n1_reg[1];
     for (part = 0; part < 4; part = part + 1) begin
-      wa_part_reg[part] <= weight_a[(part%2)*WBYTE_W+:WBYTE_W] * h1_reg[1][(part/2)*SPLIT+:SPLIT];
-      wb_part_reg[part] <= weight_b[(part%2)*WBYTE_W+:WBYTE_W] * h2_reg[1][(part/2)*SPLIT+:SPLIT];
+      wa_part_reg[part] <= weight_a_local_reg[(part%2)*WBYTE_W+:WBYTE_W] * h1_reg[1][(part/2)*SPLIT+:SPLIT];
+      wb_part_reg[part] <= weight_b_local_reg[(part%2)*WBYTE_W+:WBYTE_W] * h2_reg[1][(part/2)*SPLIT+:SPLIT];
     end
   end
 
@@ -222,13 +233,13 @@ module anm_decide_est #(
         n_next  = cc_n_reg[LAST];
         ok_next = (cc_n_reg[LAST] != {IDX_W{1'b0}});
       end
-      `ANM_EST_OS: begin
+      `ANM_EST_OS, `ANM_EST_OS2D: begin
         z_next  = {{(Z_W - `ANM_POWER_W) {1'b0}}, os_kth};
         m_next  = {{(IDX_W - 1) {1'b0}}, 1'b1};
         n_next  = os_n;
         ok_next = (os_n != {IDX_W{1'b0}});
       end
-      `ANM_EST_CMLD: begin
+      `ANM_EST_CMLD, `ANM_EST_CMLD2D: begin
         z_next  = {{(Z_W - OS_SUM_W) {1'b0}}, os_sum};
         m_next  = os_kp;
         n_next  = os_n;

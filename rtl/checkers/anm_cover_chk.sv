@@ -300,6 +300,8 @@ module anm_cover_chk (
       bins cc = {`ANM_EST_CC};
       bins os = {`ANM_EST_OS};
       bins cmld = {`ANM_EST_CMLD};
+      bins os2d = {`ANM_EST_OS2D};
+      bins cmld2d = {`ANM_EST_CMLD2D};
     }
     cp_looks: coverpoint job_looks {
       bins one = {3'd1}; bins two = {3'd2}; bins three = {3'd3}; bins four = {3'd4};
