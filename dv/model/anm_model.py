@@ -37,9 +37,11 @@ LEVEL_FRACTION = 32
 TEST_FRACTION = 16
 TC_MAX = (1 << 24) - 1
 
-EST_CA, EST_GO, EST_SO, EST_WCA, EST_CC, EST_OS, EST_CMLD = range(7)
+EST_CA, EST_GO, EST_SO, EST_WCA, EST_CC, EST_OS, EST_CMLD, EST_OS2D, EST_CMLD2D = range(9)
 EST_NAMES = {"CA": EST_CA, "GO": EST_GO, "SO": EST_SO, "WCA": EST_WCA,
-             "CC": EST_CC, "OS": EST_OS, "CMLD": EST_CMLD}
+             "CC": EST_CC, "OS": EST_OS, "CMLD": EST_CMLD, "OS2D": EST_OS2D,
+             "CMLD2D": EST_CMLD2D}
+EST_MASK = 0xF
 
 CMODE_OFF, CMODE_INIT, CMODE_LEARN, CMODE_DETECT, CMODE_ALONE = range(5)
 CMODE_NAMES = {"OFF": CMODE_OFF, "INIT": CMODE_INIT, "LEARN": CMODE_LEARN,
@@ -122,7 +124,7 @@ REG_CMAP_CIN_LO = 0x0000
 REG_CMAP_CIN_HI = 0x0004
 REG_CMAP_COUT_LO = 0x0008
 REG_CMAP_COUT_HI = 0x000C
-ID_VALUE = 0x414E4D02
+ID_VALUE = 0x414E4D03
 
 CTRL_PUSH = 1 << 0
 CTRL_ABORT = 1 << 1
@@ -202,7 +204,7 @@ class Job:
     def register_writes(self):
         """Staging register writes (offset, value) for this job, all of them."""
         writes = [
-            (REG_JOB_CTRL, (self.looks & 7) | (self.est & 7) << 4
+            (REG_JOB_CTRL, (self.looks & 7) | (self.est & EST_MASK) << 4
              | (self.fuse_k & 7) << 8 | (self.pooled & 1) << 11
              | (self.filter & 1) << 12),
             (REG_JOB_SIZE, (self.range & 0x3FF) | (self.doppler & 0x1FF) << 16),
@@ -305,11 +307,15 @@ def config_errors(job, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
         bits |= 1 << CFGERR_RSPAN
     if 2 * (job.td + job.gd) + 1 > job.doppler:
         bits |= 1 << CFGERR_DSPAN
-    if job.est == 7:
+    est = job.est & EST_MASK
+    if est > EST_CMLD2D:
         bits |= 1 << CFGERR_EST
     if not job.pooled and (job.fuse_k == 0 or job.fuse_k > job.looks):
         bits |= 1 << CFGERR_FUSE
-    if job.est in (EST_OS, EST_CMLD) and (job.osk == 0 or job.osk > 2 * job.tr):
+    if est in (EST_OS, EST_CMLD) and (job.osk == 0 or job.osk > 2 * job.tr):
+        bits |= 1 << CFGERR_OSK
+    if est in (EST_OS2D, EST_CMLD2D) and (job.osk == 0
+                                          or job.osk > 2 * job.tr + 2 * job.td):
         bits |= 1 << CFGERR_OSK
     if job.cap == 0 or job.cap > MAX_CAP:
         bits |= 1 << CFGERR_CAP
@@ -446,9 +452,31 @@ def range_training(power, tr, gr):
     return padded[:, cols]
 
 
-def os_rank(osk, n, tr):
-    """k' = ceil(k*n / (2*Tr))."""
-    return (osk * np.asarray(n, dtype=np.int64) + 2 * tr - 1) // (2 * tr)
+def doppler_training(power, td, gd):
+    """Doppler training cells of every CUT, (D, R, 2*Td): arm A, then arm B."""
+    power = np.asarray(power, dtype=np.int64)
+    arms = [np.roll(power, gd + k, axis=0) for k in range(1, td + 1)]
+    arms += [np.roll(power, -(gd + k), axis=0) for k in range(1, td + 1)]
+    if not arms:
+        return np.zeros(power.shape + (0,), dtype=np.int64)
+    return np.stack(arms, axis=-1)
+
+
+def os_rank(osk, n, tr, td=0):
+    """k' = ceil(k*n / N) with N = 2*Tr+2*Td (Td = 0 for OS and CMLD)."""
+    span = 2 * tr + 2 * td
+    return (osk * np.asarray(n, dtype=np.int64) + span - 1) // span
+
+
+def _order_statistic(words, rank, summed):
+    """k'-th smallest (or sum of the k' smallest) of each CUT's words, padded
+    with _VOID. Equal words count separately. Rank 0 gives 0."""
+    ordered = np.sort(words, axis=-1)
+    index = np.clip(rank - 1, 0, ordered.shape[-1] - 1)[..., None]
+    if summed:
+        ordered = np.cumsum(np.where(ordered >= _VOID, 0, ordered), axis=-1)
+    z = np.take_along_axis(ordered, index, axis=-1)[..., 0]
+    return np.where(rank > 0, z, 0)
 
 
 # Estimators
@@ -497,21 +525,22 @@ def estimate(job, sums, power=None):
         m = sums["nUC"] + sums["nVC"] + sums["nAC"] + sums["nBC"]
         return z, m, m
 
-    if est in (EST_OS, EST_CMLD):
+    if est in (EST_OS, EST_CMLD, EST_OS2D, EST_CMLD2D):
         if power is None:
             raise ValueError("OS and CMLD need the power map")
+        words = range_training(power, job.tr, job.gr)
         n = sums["nU"] + sums["nV"]
-        rank = os_rank(job.osk, n, job.tr)
-        ordered = np.sort(range_training(power, job.tr, job.gr), axis=-1)
-        index = np.clip(rank - 1, 0, ordered.shape[-1] - 1)[..., None]
-        if est == EST_OS:
-            z = np.take_along_axis(ordered, index, axis=-1)[..., 0]
-            m = np.where(rank > 0, 1, 0)
-        else:
-            partial = np.cumsum(np.where(ordered >= _VOID, 0, ordered), axis=-1)
-            z = np.take_along_axis(partial, index, axis=-1)[..., 0]
-            m = rank
-        return np.where(rank > 0, z, 0), m, n
+        td = 0
+        if est in (EST_OS2D, EST_CMLD2D):
+            # All four arms, as one sorted union of 2*Tr+2*Td words
+            td = job.td
+            words = np.concatenate([words, doppler_training(power, td, job.gd)],
+                                   axis=-1)
+            n = n + 2 * td
+        rank = os_rank(job.osk, n, job.tr, td)
+        if est in (EST_OS, EST_OS2D):
+            return _order_statistic(words, rank, False), np.where(rank > 0, 1, 0), n
+        return _order_statistic(words, rank, True), rank, n
 
     raise ValueError("estimator %d has no definition" % est)
 

@@ -71,7 +71,7 @@ def number(value):
 # Job layout
 
 CASE_KEYS = ("scene", "table", "pool_table", "layout", "interrupted", "rejected", "cmap",
-             "like", "finds", "spatial_misses")
+             "like", "finds", "spatial_misses", "misses", "cube_of", "same_records")
 
 
 def build_job(index, spec):
@@ -489,8 +489,14 @@ def job_cycles(job, cfg, detections):
 #   like         index of an earlier job whose keys this one starts from (its
 #                own keys replace them whole)
 #   finds        [[d, r], ...] cells the model must report, else the case is
-#                refused; spatial_misses the cells the same job with the clutter
-#                map Off must not report (a check on the case, not the design)
+#                refused; misses the cells it must not report; spatial_misses
+#                the cells the same job with the clutter map Off must not report
+#                (checks on the case, not the design)
+#   cube_of      index of an earlier job whose cube this one reads (its bases and
+#                strides); the job gets no scene of its own, and its L, R and D
+#                must fit inside that cube
+#   same_records index of an earlier job whose map words, records and counts the
+#                model must give this job as well, else the case is refused
 #
 # Clutter map keys of a job (the Job fields of the model, names or numbers):
 #   cmode        0 Off, 1 Init, 2 Learn, 3 Detect, 4 Alone (5 to 7 are config
@@ -569,6 +575,7 @@ class Case:
         self.table = [None] * am.TABLE_ENTRIES
         self.job_specs = resolve_like(spec["jobs"])
         self.jobs = [build_job(i, j) for i, j in enumerate(self.job_specs)]
+        self.share_cubes()
         self.maps = {}
         self.place_clutter_maps()
         self.results = []
@@ -580,6 +587,23 @@ class Case:
         self.preloaded = set()
         self.job_expect = []
         self.script = Script()
+
+    def share_cubes(self):
+        for index, (job, spec) in enumerate(zip(self.jobs, self.job_specs)):
+            if "cube_of" not in spec:
+                continue
+            source = spec["cube_of"]
+            if not 0 <= source < index or "cube_of" in self.job_specs[source]:
+                raise SystemExit("%s: job %d: cube_of must name an earlier job with a "
+                                 "cube of its own" % (self.name, index))
+            owner = self.jobs[source]
+            if (job.looks > owner.looks or job.range > owner.range
+                    or job.doppler > owner.doppler):
+                raise SystemExit("%s: job %d does not fit the cube of job %d"
+                                 % (self.name, index, source))
+            job.cube_base = list(owner.cube_base)
+            job.dstride = list(owner.dstride)
+            job.rstride = list(owner.rstride)
 
     def place_clutter_maps(self):
         """Bases of every job naming a map, following in-place and separate
@@ -648,7 +672,8 @@ class Case:
         for index, (job, spec) in enumerate(zip(self.jobs, self.job_specs)):
             scene = spec.get("scene", {})
             if not self.config_errors(job) and not spec.get("rejected"):
-                store_cube(job, self.mem, synthesize(job, scene, self.rng))
+                if "cube_of" not in spec:
+                    store_cube(job, self.mem, synthesize(job, scene, self.rng))
                 rows = multiplier_entries(job, spec, False, scene)
                 load_table(self.table, job.trow * am.TROW_ENTRIES,
                            am.TROW_ENTRIES, rows, "job %d" % index)
@@ -702,6 +727,11 @@ class Case:
         for d, r in spec.get("finds", []):
             if (d, r) not in found:
                 raise SystemExit("%s: job %d does not report (%d, %d)" % (self.name, index, d, r))
+        for d, r in spec.get("misses", []):
+            if (d, r) in found:
+                raise SystemExit("%s: job %d reports (%d, %d)" % (self.name, index, d, r))
+        if "same_records" in spec:
+            self.check_same(index, spec["same_records"], result)
         if spec.get("spatial_misses"):
             spatial = copy.copy(job)
             spatial.cmode = 0
@@ -711,6 +741,28 @@ class Case:
                 if (d, r) in found:
                     raise SystemExit("%s: job %d reports (%d, %d) with the clutter map Off"
                                      % (self.name, index, d, r))
+
+    def check_same(self, index, other, result):
+        """Map words, records and counts of two jobs agree (record images hold
+        no address, so they compare whole)."""
+        if not 0 <= other < index or self.results[other] is None:
+            raise SystemExit("%s: job %d: same_records must name an earlier job that runs"
+                             % (self.name, index))
+        first = self.results[other]
+        if first.maps is None or result.maps is None:
+            raise SystemExit("%s: job %d or job %d fails its config check"
+                             % (self.name, other, index))
+        pairs = [("status", first.status, result.status),
+                 ("record count", first.record_count, result.record_count),
+                 ("overflow", first.overflow, result.overflow),
+                 ("saturation count", first.sat_count, result.sat_count),
+                 ("map words", first.maps.tolist(), result.maps.tolist()),
+                 ("records", [first.records[addr] for addr in sorted(first.records)],
+                  [result.records[addr] for addr in sorted(result.records)])]
+        for what, want, got in pairs:
+            if want != got:
+                raise SystemExit("%s: job %d differs from job %d in its %s"
+                                 % (self.name, index, other, what))
 
     def clutter_write(self, addr, data, mask, early, index):
         """A clutter beat: later writes replace earlier ones byte by byte, and

@@ -24,6 +24,9 @@ PROFILES = {
                  records=96, wide=0.15, deep=0.12, max_deep=256),
 }
 
+# Share of the jobs that take OS2D or CMLD2D, about two estimators in nine
+TWO_D_SHARE = 2.0 / 9.0
+
 SLOT_BYTES = 1 << 32
 ADDR_SPACE = 1 << 40
 PAGE = 4096
@@ -294,6 +297,22 @@ def draw_job(rng, prof, tag, shape, level=None):
     if pooled:
         job["pool_table"] = draw_table(rng, am.POOL_ENTRIES)
     return job
+
+
+def draw_two_d(rng, job):
+    """Turn some jobs into OS2D or CMLD2D, with a rank K from 1 to 2*Tr+2*Td.
+
+    This stream is drawn after every other field, so that a job which stays
+    as it was keeps all of its draws. A CENSOR left from CC is ignored.
+    """
+    if rng.random() >= TWO_D_SHARE:
+        return
+    names = {code: name for name, code in am.EST_NAMES.items()}
+    old = names[job["est"]]
+    job["est"] = rng.choice([am.EST_OS2D, am.EST_CMLD2D])
+    job["osk"] = edge_biased(rng, 1, 2 * job["tr"] + 2 * job["td"])
+    job["comment"] = job["comment"].replace(" %s mask " % old,
+                                            " %s mask " % names[job["est"]], 1)
 
 
 def assign_rows(rng, jobs):
@@ -616,6 +635,9 @@ def draw_case(seed, profile):
             job["comment"] += " " + word
         if expected:
             faults[index] = expected
+    estimator_rng = random.Random("%s:%d:estimator" % (profile, seed))
+    for job in jobs:
+        draw_two_d(estimator_rng, job)
     steps, changes = draw_steps(rng, count, faults)
     slow = stress_clutter(clutter_rng, cfg, jobs, steps)
     return {

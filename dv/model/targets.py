@@ -27,6 +27,10 @@ CLUTTER_SHIFTS = (3, 5)
 CLUTTER_CELLS = 100_000
 CLUTTER_FRAMES = 200
 SETTLE_WEIGHTS = 20
+CROSS_TR = 4
+CROSS_TD = 4
+CROSS_K = 12
+CROSS_ROWS = 250
 
 
 def map_words(rng, shape, mean):
@@ -68,6 +72,42 @@ def false_alarm_rates(rng):
         done += rows
     cells = rows_total * ROW_CELLS
     return {name: counts[name] / cells for name in jobs}, cells
+
+
+def os_product(multiplier, cells, rank):
+    """prod over i < rank of (n-i)/(n-i+T)."""
+    return math.prod((cells - i) / (cells - i + multiplier) for i in range(rank))
+
+
+def os2d_false_alarm_rate(rng):
+    """OS2D rate over homogeneous maps of 512 range cells, edges included, and
+    the OS product of every cell's own n, k' and entry, averaged over the cells.
+
+    Each block of rows is a map of its own, so its Doppler arms wrap within it.
+    """
+    job = am.Job(est=am.EST_OS2D, range=ROW_CELLS, doppler=CROSS_ROWS, tr=CROSS_TR,
+                 gr=1, td=CROSS_TD, gd=1, osk=CROSS_K)
+    if am.config_errors(job):
+        raise SystemExit("the OS2D map is not a job the block could run")
+    table = table_for(job, DESIGN_PFA)
+    span = 2 * CROSS_TR + 2 * CROSS_TD
+    blocks = -(-TOTAL_CELLS // (CROSS_ROWS * ROW_CELLS))
+    count = 0
+    expected = 0.0
+    for _ in range(blocks):
+        power = map_words(rng, (CROSS_ROWS, ROW_CELLS), NOISE_MEAN)
+        sums = am.window_sums(power, job.tr, job.gr, job.td, job.gd, am.WORD_MAX)
+        z, m, n = am.estimate(job, sums, power)
+        multiplier = am.table_lookup(table, 0, n)
+        decided = am.test_decision(power, m, am.cut_scale(job.est), multiplier, z)
+        count += int(decided.sum())
+        cells, often = np.unique(n, return_counts=True)
+        for cell_count, times in zip(cells.tolist(), often.tolist()):
+            rank = -(-CROSS_K * cell_count // span)
+            expected += times * os_product(table[cell_count] / 65536.0, cell_count, rank)
+    total = blocks * CROSS_ROWS * ROW_CELLS
+    interior = os_product(table[span] / 65536.0, span, CROSS_K)
+    return count / total, expected / total, interior, total
 
 
 def interior_trials(rng, trials, snr, looks):
@@ -141,6 +181,17 @@ def main():
         verdict(abs(error) <= PFA_TOLERANCE,
                 "pfa %-2s N=16 %d cells: %.4e (design %.0e, %+.1f%%, limit 10%%)"
                 % (name, cells, rate, DESIGN_PFA, 100 * error))
+
+    # Own generator, so the figures above and below keep their draws
+    cross_start = time.time()
+    rate, expected, interior, cells = os2d_false_alarm_rate(np.random.default_rng(20241))
+    error = rate / expected - 1.0
+    verdict(abs(error) <= PFA_TOLERANCE,
+            "pfa OS2D N=16 K=12 %d cells: %.4e (OS product %.4e, interior %.4e, "
+            "%+.1f%%, limit 10%%; design %.0e, %+.1f%%)"
+            % (cells, rate, expected, interior, 100 * error, DESIGN_PFA,
+               100 * (rate / DESIGN_PFA - 1.0)))
+    print("OS2D: %.1f s" % (time.time() - cross_start))
 
     for snr_db in SNR_DB:
         measured, expected = detection_probability(rng, snr_db, 1, 1, DESIGN_PFA)

@@ -312,7 +312,7 @@ def test_config_good_job():
     (dict(td=9, doppler=32), 1 << am.CFGERR_WINDOW),
     (dict(range=18), 1 << am.CFGERR_RSPAN),      # 2*(8+1)+1 = 19
     (dict(td=2, gd=2), 1 << am.CFGERR_DSPAN),      # 9 > 8
-    (dict(est=7), 1 << am.CFGERR_EST),
+    (dict(est=9), 1 << am.CFGERR_EST),
     (dict(fuse_k=2), 1 << am.CFGERR_FUSE),
     (dict(fuse_k=0, pooled=1), 0),
     (dict(est=am.EST_OS, osk=17), 1 << am.CFGERR_OSK),
@@ -494,6 +494,242 @@ def test_estimators_against_cell_by_cell(seed):
                 assert (int(z[d, r]), int(m[d, r]), int(n[d, r])) == want, (est, d, r)
 
 
+# Two-dimensional OS and CMLD
+
+def cross_map():
+    """R = 16, D = 7 map with the finding-14 windows set at r = 0 and r = 15.
+
+    With Tr = 6, Gr = 0, Td = 2, Gd = 1 the CUT (3, 0) ranks row 3, columns 1
+    to 6, and column 0 of rows 0, 1, 5 and 6. The CUT (3, 15) ranks row 3,
+    columns 9 to 14, and column 15 of the same rows.
+    """
+    top = 2**32 - 1
+    power = np.full((7, 16), 1000, dtype=np.int64)
+    power[3, 1:7] = [10, 60, 30, 50, 20, 40]
+    power[[0, 1, 5, 6], 0] = [5, 70, 15, 80]
+    power[3, 9:15] = [7, 7, top, 3, 7, top]
+    power[[0, 1, 5, 6], 15] = [7, top, 1, top]
+    return power
+
+
+def cross_job(est, osk, **extra):
+    return job_with(est=est, osk=osk, range=16, doppler=7, tr=6, gr=0, td=2, gd=1,
+                    **extra)
+
+
+def cross_estimate(est, osk, power=None):
+    power = cross_map() if power is None else power
+    job = cross_job(est, osk)
+    sums = am.window_sums(power, job.tr, job.gr, job.td, job.gd, job.censor)
+    z, m, n = am.estimate(job, sums, power)
+    return {r: (int(z[3, r]), int(m[3, r]), int(n[3, r])) for r in range(16)}
+
+
+@pytest.mark.parametrize("est, osk, left, right", [
+    # r = 0: union 5 10 15 20 30 40 50 60 70 80, n = 10
+    # K = 12: k' = ceil(120/16) = 8, two of them Doppler words at least
+    (am.EST_OS2D, 12, (60, 1, 10), (2**32 - 1, 1, 10)),
+    (am.EST_CMLD2D, 12, (230, 8, 10), (32 + 2 * (2**32 - 1), 8, 10)),
+    # K = 14: k' = ceil(140/16) = 9
+    (am.EST_OS2D, 14, (70, 1, 10), (2**32 - 1, 1, 10)),
+    (am.EST_CMLD2D, 14, (300, 9, 10), (32 + 3 * (2**32 - 1), 9, 10)),
+])
+def test_os2d_range_edges(est, osk, left, right):
+    # r = 15: union 1 3 7 7 7 7 and four saturated words, so ranks 7 to 10
+    # are all 2^32-1
+    out = cross_estimate(est, osk)
+    assert out[0] == left
+    assert out[15] == right
+
+
+def test_os2d_edge_decision():
+    # Z = 60, m = 1 at (3, 0) with T = 10.0: CUT*2^16 >= 10*2^16*60
+    power = cross_map()
+    table = [0x0A0000] * am.TABLE_ENTRIES
+    job = cross_job(am.EST_OS2D, 12)
+    for cut, declared in ((600, True), (599, False)):
+        power[3, 0] = cut
+        decisions = am.decide(job, power[None], table)
+        assert bool(decisions.looks[0]["decided"][3, 0]) is declared
+        assert bool(decisions.fused[3, 0]) is declared
+
+
+def test_os2d_specification_example():
+    # The range-edge example of the specification: R = 64, D = 16, CUT (8, 0)
+    power = np.full((16, 64), 1000, dtype=np.int64)
+    power[8, 2:8] = [20, 5, 40, 12, 31, 9]
+    power[[5, 6, 10, 11], 0] = [16, 50, 7, 15]
+    fields = dict(range=64, doppler=16, tr=6, gr=1, td=2, gd=1)
+    sums = am.window_sums(power, 6, 1, 2, 1, am.WORD_MAX)
+    for est, osk, want in ((am.EST_OS2D, 12, (31, 1, 10)), (am.EST_CMLD2D, 12, (115, 8, 10)),
+                           (am.EST_OS2D, 14, (40, 1, 10))):
+        z, m, n = am.estimate(job_with(est=est, osk=osk, **fields), sums, power)
+        assert (int(z[8, 0]), int(m[8, 0]), int(n[8, 0])) == want
+
+
+def test_os2d_interior():
+    # CUT (3, 8): row 3 columns 2..7 and 9..14, column 8 of rows 0, 1, 5, 6
+    power = cross_map()
+    power[[0, 1, 5, 6], 8] = [4, 900, 2**32 - 1, 0]
+    words = sorted([60, 30, 50, 20, 40, 1000, 7, 7, 2**32 - 1, 3, 7, 2**32 - 1,
+                    4, 900, 2**32 - 1, 0])
+    for osk in (1, 12, 16):
+        assert cross_estimate(am.EST_OS2D, osk, power)[8] == (words[osk - 1], 1, 16)
+        assert cross_estimate(am.EST_CMLD2D, osk, power)[8] == (sum(words[:osk]), osk, 16)
+    # K = 1 is the smallest word, a zero
+    assert cross_estimate(am.EST_OS2D, 1, power)[8][0] == 0
+
+
+def naive_os2d(power, d, r, job):
+    """The rule read directly: sort the words of all four arms, take rank k'."""
+    rows, length = power.shape
+    words = [int(power[d, c]) for c in range(r - job.gr - job.tr, r - job.gr) if c >= 0]
+    words += [int(power[d, c]) for c in range(r + job.gr + 1, r + job.gr + job.tr + 1)
+              if c < length]
+    words += [int(power[(d - job.gd - k) % rows, r]) for k in range(1, job.td + 1)]
+    words += [int(power[(d + job.gd + k) % rows, r]) for k in range(1, job.td + 1)]
+    words.sort()
+    n = len(words)
+    rank = -(-job.osk * n // (2 * job.tr + 2 * job.td))
+    if job.est == am.EST_OS2D:
+        return words[rank - 1], 1, n
+    return sum(words[:rank]), rank, n
+
+
+@pytest.mark.parametrize("seed", range(8))
+def test_os2d_against_sorted_union(seed):
+    rng = np.random.default_rng(100 + seed)
+    rows = int(rng.integers(3, 20))
+    tr = int(rng.integers(1, 7))
+    gr = int(rng.integers(0, 3))
+    td = int(rng.integers(0, min(8, (rows - 1) // 2) + 1))
+    gd = int(rng.integers(0, min(3, (rows - 1) // 2 - td) + 1))
+    length = 2 * (tr + gr) + 1 + int(rng.integers(0, 6))
+    # few levels, so that ties are common, and some saturated words
+    power = rng.integers(0, 12, size=(rows, length)).astype(np.int64)
+    power[rng.random(power.shape) < 0.15] = 2**32 - 1
+    for est in (am.EST_OS2D, am.EST_CMLD2D):
+        for osk in sorted({1, 2 * tr + 2 * td, int(rng.integers(1, 2 * tr + 2 * td + 1))}):
+            job = job_with(est=est, range=length, doppler=rows, tr=tr, gr=gr, td=td,
+                           gd=gd, osk=osk)
+            assert am.config_errors(job) == 0
+            sums = am.window_sums(power, tr, gr, td, gd, job.censor)
+            z, m, n = am.estimate(job, sums, power)
+            for d in range(rows):
+                for r in range(length):
+                    want = naive_os2d(power, d, r, job)
+                    assert (int(z[d, r]), int(m[d, r]), int(n[d, r])) == want, \
+                        (est, osk, d, r)
+
+
+@pytest.mark.parametrize("seed", range(4))
+def test_os2d_without_doppler_is_os(seed):
+    rng = np.random.default_rng(200 + seed)
+    tr = int(rng.integers(1, 9))
+    gr = int(rng.integers(0, 3))
+    rows, length = 6, 2 * (tr + gr) + 1 + int(rng.integers(0, 20))
+    power = (rng.exponential(1024.0, size=(2, rows, length))).astype(np.int64)
+    power[0, rng.random((rows, length)) < 0.05] = 2**32 - 1
+    table = [int(v) for v in rng.integers(0, 20 << 16, size=am.TABLE_ENTRIES)]
+    for one, two in ((am.EST_OS, am.EST_OS2D), (am.EST_CMLD, am.EST_CMLD2D)):
+        for pooled in (0, 1):
+            fields = dict(looks=2, fuse_k=1, pooled=pooled, range=length, doppler=rows,
+                          tr=tr, gr=gr, td=0, gd=int(rng.integers(0, 3)),
+                          osk=int(rng.integers(1, 2 * tr + 1)), filter=1)
+            plain = am.decide(job_with(est=one, **fields), power, table)
+            cross = am.decide(job_with(est=two, **fields), power, table)
+            for key in ("z", "m", "n", "decided"):
+                for look in range(2):
+                    assert np.array_equal(plain.looks[look][key], cross.looks[look][key])
+            assert np.array_equal(plain.fused, cross.fused)
+            if pooled:
+                for key in ("z", "m", "n", "spatial"):
+                    assert np.array_equal(plain.pooled[key], cross.pooled[key])
+
+
+def test_cmld2d_with_k_equal_n_is_ca():
+    # k' = ceil(N*n/N) = n, so the sum of every word of the cross, edges included
+    rng = np.random.default_rng(300)
+    power = rng.integers(0, 2**32, size=(9, 30)).astype(np.int64)
+    fields = dict(range=30, doppler=9, tr=5, gr=2, td=3, gd=1)
+    sums = am.window_sums(power, 5, 2, 3, 1, am.WORD_MAX)
+    ca = am.estimate(job_with(est=am.EST_CA, **fields), sums, power)
+    cmld = am.estimate(job_with(est=am.EST_CMLD2D, osk=16, **fields), sums, power)
+    for want, got in zip(ca, cmld):
+        assert np.array_equal(want, got)
+
+
+def test_os2d_pooled_and_fusion():
+    # Two looks of the cross map, the second scaled by 3, at (3, 0) with K = 12:
+    # Z = 60 and 180, n = 10 each. Pooled: m_p = 2, n_p = 20, Z_p = 240.
+    power = np.stack([cross_map(), 3 * cross_map()])
+    power[:, 3, 0] = [700, 500]
+    table = [0] * am.TABLE_ENTRIES
+    table[10] = 0x0A0000       # 10.0 for the per-look tests
+    table[512 + 20] = 0x060000  # 6.0 in pooled region 1
+    job = cross_job(am.EST_OS2D, 12, looks=2, pooled=1, fuse_k=0, pregion=1)
+    job.range, job.doppler = 16, 7
+    out = am.decide(job, power, table)
+    assert [int(out.looks[k]["z"][3, 0]) for k in range(2)] == [60, 180]
+    # per look: 700 >= 600 declares, 500 < 1800 does not (MASK 1)
+    assert [bool(out.looks[k]["decided"][3, 0]) for k in range(2)] == [True, False]
+    assert (int(out.pooled["z"][3, 0]), int(out.pooled["m"][3, 0]),
+            int(out.pooled["n"][3, 0])) == (240, 2, 20)
+    # pooled: 1200*2 >= 6*240 = 1440
+    assert bool(out.fused[3, 0])
+    # two-of-two without pooling fails on look 1
+    job.pooled, job.fuse_k = 0, 2
+    assert not am.decide(job, power, table).fused[3, 0]
+
+
+@pytest.mark.parametrize("fields, bits", [
+    (dict(est=7, osk=0), 1 << am.CFGERR_OSK),
+    (dict(est=8, osk=0), 1 << am.CFGERR_OSK),
+    (dict(est="OS2D", osk=1), 0),
+    (dict(est="OS2D", osk=20), 0),             # 2*8 + 2*2 = 20
+    (dict(est="CMLD2D", osk=20), 0),
+    (dict(est="OS2D", osk=21), 1 << am.CFGERR_OSK),
+    (dict(est="CMLD2D", osk=21), 1 << am.CFGERR_OSK),
+    (dict(est="OS", osk=17), 1 << am.CFGERR_OSK),  # OS keeps K <= 2*Tr
+    (dict(est="CMLD2D", osk=17, td=0), 1 << am.CFGERR_OSK),
+    (dict(est=9, osk=0), 1 << am.CFGERR_EST),
+    (dict(est=12, osk=5), 1 << am.CFGERR_EST),
+    (dict(est=15, osk=0), 1 << am.CFGERR_EST),
+    (dict(est=8, osk=34, td=9, doppler=32),      # OSK uses the raw Td, N = 34
+     1 << am.CFGERR_WINDOW),
+    (dict(est=8, osk=35, td=9, doppler=32),
+     (1 << am.CFGERR_WINDOW) | (1 << am.CFGERR_OSK)),
+])
+def test_os2d_config_errors(fields, bits):
+    base = dict(looks=1, range=40, doppler=8, tr=8, gr=1, td=2, gd=0, fuse_k=1,
+                dstride=[30720] * 4)
+    base.update(fields)
+    assert am.config_errors(job_with(**base)) == bits
+
+
+def test_os2d_register_field():
+    # LOOKS = 1, FUSE_K = 1 and FILTER = 1 around EST in bits [7:4]
+    for est, ctrl in (("OS2D", 0x1171), ("CMLD2D", 0x1181), (15, 0x11F1), ("CMLD", 0x1161)):
+        writes = dict(job_with(est=est, looks=1, fuse_k=1, filter=1).register_writes())
+        assert writes[am.REG_JOB_CTRL] == ctrl
+
+
+def test_os2d_thresholds_follow_the_cross():
+    # Tr = 4, Gr = 1: r = 0 and 1 keep 4 range words, r = 2 to 4 keep 5 to 7,
+    # so n runs from 4+8 = 12 to the interior 16. Each entry is the smallest
+    # code whose OS product over n cells at rank k' meets the design rate.
+    job = job_with(est=am.EST_OS2D, range=64, tr=4, gr=1, td=4, gd=1, osk=12)
+    entries = th.row_entries(job, 1e-4)
+    assert sorted(entries) == [12, 13, 14, 15, 16]
+    for n, entry in entries.items():
+        rank = -(-12 * n // 16)
+        t = entry / 65536.0
+        product = np.prod([(n - i) / (n - i + t) for i in range(rank)])
+        assert product <= 1e-4
+        t = (entry - 1) / 65536.0
+        assert np.prod([(n - i) / (n - i + t) for i in range(rank)]) > 1e-4
+
+
 # Clutter map
 
 UNIT = 1 << 32
@@ -609,7 +845,7 @@ def test_clutter_registers():
     assert [writes[0x210 + 4 * k] for k in range(4)] == [0x20, 0, 0, 0]
     assert [writes[0x230 + 4 * k] for k in range(4)] == [0, 0, 0x40, 0]
     assert all(a in writes for a in range(0x200, 0x240, 4))
-    assert am.ID_VALUE == 0x414E4D02
+    assert am.ID_VALUE == 0x414E4D03
 
 
 def test_clutter_runs():

@@ -5,8 +5,8 @@ import math
 import numpy as np
 from scipy import optimize, special
 
-from anm_model import (EST_CA, EST_CC, EST_CMLD, EST_GO, EST_OS, EST_SO,
-                       EST_WCA, TENTRY_MAX, WORD_MAX, os_rank)
+from anm_model import (EST_CA, EST_CC, EST_CMLD, EST_CMLD2D, EST_GO, EST_OS,
+                       EST_OS2D, EST_SO, EST_WCA, TENTRY_MAX, WORD_MAX, os_rank)
 
 T_LIMIT = TENTRY_MAX / 65536.0
 POOL_DRAWS = 200000
@@ -238,10 +238,12 @@ def shape_pfa(job, n_lead, n_lag, looks):
         terms = [(a, looks * n1), (b, looks * n2)]
         return looks * (64 + n1 - n2), lambda t: pfa_mix(
             t, terms, looks * (n1 + n2), looks)
-    if est in (EST_OS, EST_CMLD):
-        n = n_lead + n_lag
-        rank = int(os_rank(job.osk, n, job.tr))
-        if est == EST_OS:
+    if est in (EST_OS, EST_CMLD, EST_OS2D, EST_CMLD2D):
+        # The 2D forms rank the Doppler words with the range words
+        td = job.td if est in (EST_OS2D, EST_CMLD2D) else 0
+        n = n_lead + n_lag + 2 * td
+        rank = int(os_rank(job.osk, n, job.tr, td))
+        if est in (EST_OS, EST_OS2D):
             terms = [(alpha, looks) for alpha, _ in os_terms(n, rank)]
             m = looks
         else:
