@@ -59,9 +59,10 @@ rowbuf     24 row slots of 512 cells for four looks, filled from integ or from
            a cycle
 winsum     Running range sums with guard exclusion and edge counts, Doppler arm
            sums, censored sums and counts, fused power of three rows
-os         Sorted range-line window per look, rank select and sum of the k'
+os         Sorted range-line window and Doppler sorting network per look,
+           rank select across both lists, k'-th smallest and sum of the k'
            smallest
-decide     The seven estimators, the pipelined multiply-compare per look, and
+decide     The nine estimators, the pipelined multiply-compare per look, and
            k-of-L or pooled fusion
 peak       Local-maximum filter, parabolic offsets and the log2-based SNR
 gather     Detection queue, cap, snapshot fetch and write, record write, and
@@ -155,6 +156,144 @@ insert (the new leading cell) and one delete (the oldest, found by its position
 tag) per step. Entries carry their position, so rank select and the k'-smallest
 sum count only training cells inside the map, never guard, CUT or void entries.
 
+
+The os unit
+===========
+
+os hands decide, for every CUT and look, the k'-th smallest training word, the
+sum of the k' smallest, n and k'. The range words stay in the sorted window
+above. OS2D and CMLD2D (codes 7 and 8) also rank the 2*Td Doppler words of the
+CUT column. We do not insert those into the window. A sorting network orders
+them on their own, and the k'-th smallest of the union follows from testing
+every way of splitting k' between the two sorted lists at once. For the other
+codes the Doppler count T is 0, and the same datapath gives OS and CMLD bit for
+bit, so all four estimators share one path.
+
+Doppler arms
+------------
+
+The Doppler words come from the column that rowbuf reads for winsum
+(``sc_col_data``, column r+1 of all 24 slots), with one slot mask per arm. The
+slots of an arm are a run of Td consecutive slots, counted modulo 24, which
+moves by one slot a row. ``anm_os_arms`` finds the first slot of each run as
+``mask & ~rotl(mask)``, encodes it and rotates the 24 slots by it through a
+five-level barrel shifter, so arm A lands in lanes 0 to 7 and arm B in lanes 8
+to 15. The mask bit travels with its slot and becomes the lane's live flag, so
+lanes at and above Td are dead, and guard, CUT and other rows are never read.
+One rotator serves all four looks, because a slot word holds every look of the
+cell.
+
+A step reads column r+1, but its CUT is r. We register the lanes on
+``sc_valid``, so during the step for CUT r the register still holds column r,
+and the sorting network reads it in that cycle. The register loads only on
+``sc_valid``, so gaps between steps do no harm.
+
+Sorting network
+---------------
+
+``anm_os_sort``, one per look, is Batcher's odd-even merge sort of the 16
+lanes. A key is ``{~live, word}``, 33 bits, so a dead lane sorts above every
+word, saturated words included, and the first 2*Td keys out are the live words
+in order. The 63 compare-and-swaps sit in 10 layers, spread over 6 register
+stages with at most two layers a stage. The compare is written as a tree of
+4-bit groups, because synthesis mapped a plain compare to a ripple chain that
+left no room for two layers in a cycle. The network runs every cycle without a
+valid of its own, and its output reaches the split in the same cycle as the
+range lanes.
+
+Select and split
+----------------
+
+``anm_os_select`` ranks the training entries of the window as before. Stage 1
+forms each entry's rank with a prefix count over the sorted slots. Stage 2
+fills 17 lanes, lane i holding the range entry ranked k'-i for i = 0 to 16,
+by a one-hot match on k' minus the rank. A rank that no entry holds leaves its
+lane at 0. The adder tree sums the entries ranked up to max(k'-T, 0) in stages
+3 to 6.
+
+``anm_os_split`` then merges the two lists at rank k'. Write nr = nU+nV for
+the range count, R_i for the range word of rank i and D_j for the j-th
+smallest Doppler word. Split j takes D_1 to D_j and R_1 to R_(k'-j). It is
+possible when max(0, k'-nr) <= j <= min(T, k'), and it is right when
+D_j <= R_(k'-j+1) and R_(k'-j) <= D_(j+1), the second test being dropped for
+j = T. The k'-th smallest is then the larger of D_j and R_(k'-j). All 17 splits
+are tested in parallel in stage 3.
+
+The tests reach ranks that do not exist: R_(k'-j+1) above nr at a range edge,
+and R_(k'-j) below 1 when j = k'. Such a lane reads 0, so each range key
+carries two flags above its word, ``{above, ~below, word}``, and a rank above
+nr compares as plus infinity and a rank below 1 as minus infinity. The flags
+cannot be folded into the word, because a saturated map word already equals
+2^32-1. A Doppler key is ``{dead, 1, word}``, so a dead lane is plus infinity
+too. Read as 0, the missing ranks 7 and 8 of a cell at r = 0 with Tr = 6,
+Td = 2 and K = 12 would pass the impossible split 0 and fail the right one,
+giving Z = 0 (review finding 21). The bounds on j reject the impossible splits,
+and the flags keep the tests of the possible ones exact.
+
+Ties can make several splits right. They all give the same k'-th word and the
+same sum, but the AND-OR pick needs exactly one, so we take the lowest right
+split j*, both as a one-hot and as a prefix OR of the right splits. For CMLD2D
+the sum of the k' smallest is the tree's range sum up to rank k'-T, plus range
+lanes j* to T-1 (ranks k'-j* down to k'-T+1), plus the Doppler prefix D_1 to
+D_j*. Split stage 4 masks these 32 words with the prefix OR and adds them in
+pairs, stage 5 adds two more levels, and stage 6 leaves a sum and a carry word.
+Select stage 7 joins them to the range sum in a 3:2 compressor and one 39-bit
+add, and holds the result until the next CUT. With T = 0 only split 0 is
+possible, lane 0 is R_k', the tree limit is k' and the split adds nothing.
+
+As an example, take the edge cell of the specification (Tr = 6, Td = 2, K = 12
+at r = 0) with range words 5, 9, 12, 20, 31 and 40 and sorted Doppler words 7,
+15, 16 and 50. Here nr = 6, T = 4 and k' = 8, so splits 2 to 4 are possible.
+Split 2 fails because R_6 = 40 is above D_3 = 16, and split 4 because D_4 = 50
+is above R_5 = 31. Split 3 is right, so OS2D gives max(D_3, R_5) = 31. For
+CMLD2D the tree sums ranks 1 to 4 (46), lane 3 adds R_5 = 31 and the prefix
+adds 7+15+16 = 38, so Z = 115.
+
+Stages and latency
+------------------
+
+Cycle 0 is the cycle of ``sc_valid`` for the step with lead column r+Gr+Tr.
+Each row is the work of one cycle, registered at its end.
+
+=========  ===============================================  ==============================
+Cycle      Range path                                       Doppler path
+=========  ===============================================  ==============================
+0          Entry 1: scan inputs                             Lanes of column r+1 loaded,
+                                                            sort stage 1 on column r
+1          Entry 2: CUT distances from the arm ends         Sort stage 2
+2          Entry 3: n, nr and table index, and the          Sort stage 3
+           window takes the step
+3          Entry 4: k' lookup, and the window applies the   Sort stage 4
+           step
+4          Select 1: training entries, ranks,               Sort stage 5
+           max(k'-T, 0)
+5          Select 2: 17 lanes, tree mask                    Sort stage 6
+6          Select 3: tree levels 1 and 2                    Split 3: keys, 17 tests,
+                                                            lowest right split
+7          Select 4: tree levels 3 and 4                    Split 4: k'-th word, 32 masked
+                                                            words, level 1
+8          Select 5: carry-save of five partial sums        Split 5: levels 2 and 3
+9          Select 6: range sum                              Split 6: sum and carry words
+10         Select 7: total sum and k'-th word, held
+11 to 15   Output delay, 4 x 85-bit bundle
+16         ``os_look`` with winsum's ``ws_*``
+=========  ===============================================  ==============================
+
+The bundle still leaves ``ANM_CELL_LATENCY`` = 16 cycles after the step, in the
+same cycle as winsum's, so decide's alignment did not change. The select grew
+from 6 to 7 stages and the sort takes 6, but in release 1.1 the narrow lead
+stream waited four stages ahead of the window. We moved that wait to the
+output, because each cycle between the step and the split would cost a
+register of 4 x 16 x 33 bits on the Doppler path. The window now takes its step
+straight from entry stage 2 and the output delay is 5 stages, which leaves the
+select room for more stages before the latency would have to change.
+
+In unit synthesis at full size (``make synth-unit UNIT=anm_os``, MAX_TR = 32,
+four looks) os grew from about 152,000 cells to about 393,000. The 17-lane
+pick, 17 lanes over 73 slots of 32 bits in each look, is its largest part.
+``make pnr`` lays os out at MAX_TR = 4. The arms, the sorting networks and the
+split do not depend on MAX_TR and are laid out at full size there, but the
+window and the lane pick are full size in synthesis only.
 
 Clutter map
 ===========
@@ -302,7 +441,8 @@ Threshold table   4,096 x 24 bits, a 128 x 24-bit per-look shadow in flops and a
 Detection cost    24L read beats and 24L+1 write beats, so 4,096 two-look
                   detections are about 3% of a frame
 Widths            Map word 32 bits, cell sum 39, window sum 39 (pooled 41), WCA Z
-                  55 (pooled 57), CUT side up to 73 and T*Z up to 81 bits
+                  55 (pooled 57), sum of the k' smallest 39 (80 words), CUT
+                  side up to 73 and T*Z up to 81 bits
 Clutter traffic   8 bytes read and 8 written per cell and look, 2.1% of the cube
                   traffic. At four looks the scan needs a clutter beat a cycle.
 Clutter storage   FIFOs 4 x 64 x 256 bits = 64 Kbit, staging 4 x 32 x 256 bits
@@ -347,7 +487,9 @@ ctl, regs         table_busy,      ctl owns the table RAM while table_busy is hi
                   tbl_rd_*         and reads it with one cycle of latency
 ctl, decide       sh_wr_*          Table row copy into the per-look shadow (address
                                    0 to 127), then the pooled region (0 to 511)
-ctl, os           kp_wr_*          k' for n = 0 to 64, computed without a divider
+ctl, os           kp_wr_*          k' for n = 0 to 80, computed without a divider,
+                                   with N = 2*Tr, or 2*Tr+2*Td for OS2D and
+                                   CMLD2D
 ctl, axi_rd       rd0_cmd_*        One command per address run: address, beats,
                                    tag (sink, look, row end)
 gather, axi_rd    rd1_cmd_*        Snapshot runs of 24 beats
@@ -361,12 +503,17 @@ rowbuf, winsum    sc_*             One scan step: lead column data, the window
                                    column of every slot, slot masks for arms A and
                                    B and rows c-1 and c+1, first, last and frame
                                    last
+rowbuf, os        sc_lead_*,       The lead column for the window, and the window
+                  sc_col_data,     column and arm masks that winsum also gets,
+                  sc_arm_a_mask,   for the Doppler words of OS2D and CMLD2D
+                  sc_arm_b_mask
 gather, rowbuf    det_room         A step may issue only while it is high
 winsum, decide    ws_*             Per look CUT, U, V, A, B, edge counts and the
                                    censored sums and counts, plus the fused power
                                    of rows c-1, c and c+1
-os, decide        os_look          Per look k'-th smallest, n, k' and the sum of
-                                   the k' smallest, in the same cycle as ws_*
+os, decide        os_look          Per look k'-th smallest, n, k' and the 39-bit
+                                   sum of the k' smallest, in the same cycle as
+                                   ws_*
 decide, peak      dc_*             Per-look decisions, fused decision, CUT words,
                                    fused powers and the SNR sums
 peak, gather      pk_*             One detection with all record fields, in scan

@@ -7,10 +7,11 @@ worked concrete cases through it to break it, and the estimator and filter edge
 rules were reviewed again when the interface specification was written. Each row
 below is one failing case that was found, with the fix that went into the plan
 or the specification and the test or run that covers it. Rows 1 to 12 come from
-the plan review, rows 13 to 16 from the second review, and rows 17 to 20 from
-the review of the clutter map plan, which a reviewer with no part in it worked
-through where it meets the released design. The last column names the
-test, measurement or proof that covers each row, and all of them run in CI.
+the plan review, rows 13 to 16 from the second review, and rows 17 to 21 from
+the review of the clutter map and two-dimensional OS plans, which a reviewer
+with no part in them worked through where they meet the released design. The
+last column names the test, measurement or proof that covers each row, and all
+of them run in CI.
 
 .. list-table::
    :header-rows: 1
@@ -221,3 +222,19 @@ test, measurement or proof that covers each row, and all of them run in CI.
      - Figures corrected. The packed integration rate drops to about 7.13
        samples a cycle.
      - Top-level case cm_throughput_detect
+
+   * - 21
+     - OS2D with Tr = 6, Td = 2 and K = 12 at r = 0 has six range words and
+       k' = 8, so the split rule read range ranks 7 and 8, which do not exist.
+       Read as 0, they passed the impossible split j = 0 and failed the right
+       one, so Z = 0 and the cell was declared. K > 2*Tr fails the same way
+       inside the map, and CMLD2D summed fewer than k' words.
+     - High
+     - Only splits with max(0, k'-nr) <= j <= min(2*Td, k') count. A
+       rank above its list compares as plus infinity and a rank below 1 as
+       minus infinity, by a flag beside the word, because a saturated word
+       already equals 2^32-1. The lanes hold ranks k'-2*Td to k'.
+     - Top-level case est2d_missing_ranks (OS2D and CMLD2D at r = 0 and r = R-1,
+       K = 12 and 14); the edge jobs of test-os (Tr = 6, Td = 2, K = 12 and
+       14) against a sorted union; the os checker's rank bound on Z and the
+       CMLD2D sum; proof formal-os (the split at small size)

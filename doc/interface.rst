@@ -178,7 +178,7 @@ Register map
 ======  =================  ======  ============  ==================================
 Offset  Name               Access  Reset         Description
 ======  =================  ======  ============  ==================================
-0x000   ID                 RO      0x414E4D02    Block identifier and version
+0x000   ID                 RO      0x414E4D03    Block identifier and version
 0x004   CTRL               WO      0             Queue actions, write one to act
 0x008   STATUS             RO      0             Job, queue and table state
 0x00C   IRQ_EN             RW      0             Interrupt enables
@@ -200,7 +200,7 @@ Offset  Name               Access  Reset         Description
 0x108   JOB_WINDOW         RW      0             Training and guard cells
 0x10C   JOB_INTEG          RW      0             Integration shift
 0x110   JOB_CENSOR         RW      0             Censor threshold
-0x114   JOB_OSRANK         RW      0             OS and CMLD rank k
+0x114   JOB_OSRANK         RW      0             Rank k of OS, CMLD, OS2D, CMLD2D
 0x118   JOB_WEIGHTS        RW      0             WCA weights
 0x11C   JOB_CAP            RW      0             Detection cap
 0x120   JOB_TROWS          RW      0             Threshold row and pooled region
@@ -409,8 +409,9 @@ The bits are listed in `Config checks`_.
 ID
 --
 
-Reads ``0x414E4D02`` (the characters ``ANM`` and version 2, the first with the
-clutter map registers).
+Reads ``0x414E4D03`` (the characters ``ANM`` and version 3). Version 2 was the
+first with the clutter map registers, and version 3 the first with the four-bit
+EST field and the two-dimensional estimators.
 
 
 Job parameters
@@ -426,8 +427,8 @@ they keep their values afterwards.
 Register     Bits     Field     Meaning and legal range
 ===========  =======  ========  ===================================================
 JOB_CTRL     [2:0]    LOOKS     Look count L, 1 to 4
-JOB_CTRL     [6:4]    EST       Estimator: 0 CA, 1 GO, 2 SO, 3 WCA, 4 CC, 5 OS,
-                                6 CMLD
+JOB_CTRL     [7:4]    EST       Estimator: 0 CA, 1 GO, 2 SO, 3 WCA, 4 CC, 5 OS,
+                                6 CMLD, 7 OS2D, 8 CMLD2D
 JOB_CTRL     [10:8]   FUSE_K    k of the k-of-L rule, 1 to L, ignored when pooled
 JOB_CTRL     11       POOLED    1 selects pooled fusion
 JOB_CTRL     12       FILTER    1 enables the local-maximum filter
@@ -439,7 +440,8 @@ JOB_WINDOW   [19:16]  TD        Doppler training cells a side Td, 0 to 8
 JOB_WINDOW   [25:24]  GD        Doppler guard cells a side Gd, 0 to 3
 JOB_INTEG    [4:0]    SHIFT     Integration shift, 0 to 31
 JOB_CENSOR   [31:0]   CENSOR    CC censor threshold C (map word units)
-JOB_OSRANK   [6:0]    K         OS and CMLD rank K, 1 to 2*Tr
+JOB_OSRANK   [6:0]    K         Rank K, 1 to 2*Tr for OS and CMLD, 1 to 2*Tr+2*Td
+                                for OS2D and CMLD2D, ignored by the others
 JOB_WEIGHTS  [15:0]   A         WCA weight a, UQ2.14
 JOB_WEIGHTS  [31:16]  B         WCA weight b, UQ2.14
 JOB_CAP      [12:0]   CAP       Detection cap, 1 to 4,096
@@ -477,9 +479,10 @@ Bit  Name      Fails when
 3    WINDOW    Tr = 0, Tr > 32, Gr > 4 or Td > 8 (every 2-bit Gd is legal)
 4    RSPAN     R < 2*(Tr+Gr)+1
 5    DSPAN     2*(Td+Gd)+1 > D
-6    EST       EST = 7
+6    EST       EST > 8
 7    FUSE      POOLED = 0 and (FUSE_K = 0 or FUSE_K > L)
-8    OSK       EST is OS or CMLD and (K = 0 or K > 2*Tr)
+8    OSK       EST is OS or CMLD and (K = 0 or K > 2*Tr), or EST is OS2D or
+               CMLD2D and (K = 0 or K > 2*Tr+2*Td)
 9    CAP       CAP = 0 or CAP > 4,096
 10   ALIGN     For some look l < min(L, 4), the cube base, DSTRIDE, RSTRIDE or map
                base is not a multiple of 32, or the record base or snapshot base
@@ -617,29 +620,34 @@ Each look's estimator gives a noise sum Z, a divisor m (so that Z/m is the noise
 level per cell), a table index n and a used flag. A look makes no decision when
 its estimator is not used.
 
-=====  =====================================================================
-Est.   Z, m, n and used
-=====  =====================================================================
-CA     Z = U+V+A+B, m = n = n1+n2. Used when m > 0.
-GO     A half is eligible when it has at least one cell. With both eligible,
-       the leading half is taken when (U+A)*n2 >= (V+B)*n1, else the lagging
-       half. With one eligible, that one is taken. Z is the sum of the half
-       taken and m its cell count. n = n1+n2. Used when a half is eligible.
-SO     A half is eligible when it has at least one cell and its range arm is
-       not shortened. With both eligible, the leading half is taken when
-       (U+A)*n2 <= (V+B)*n1, else the lagging half. Otherwise as GO.
-WCA    A half is eligible when its weight is non-zero (a for leading, b for
-       lagging) and it has at least one cell. Z = a*(U+A) + b*(V+B) with the
-       raw 16-bit weights, m = n1+n2, n = 64+n1-n2. Used when a half is
-       eligible.
-CC     A training cell of any arm survives when its word is <= CENSOR. Z is
-       the sum of the survivors, m = n = their count. Used when m > 0.
-OS     Range arms only. n = nU+nV, k' = ceil(K*n/(2*Tr)), Z is the k'-th
-       smallest of the n words (counting equal words separately), m = 1.
-       Used when n > 0.
-CMLD   Range arms only. n and k' as OS, Z is the sum of the k' smallest words,
-       m = k'. Used when n > 0.
-=====  =====================================================================
+======  =====================================================================
+Est.    Z, m, n and used
+======  =====================================================================
+CA      Z = U+V+A+B, m = n = n1+n2. Used when m > 0.
+GO      A half is eligible when it has at least one cell. With both eligible,
+        the leading half is taken when (U+A)*n2 >= (V+B)*n1, else the lagging
+        half. With one eligible, that one is taken. Z is the sum of the half
+        taken and m its cell count. n = n1+n2. Used when a half is eligible.
+SO      A half is eligible when it has at least one cell and its range arm is
+        not shortened. With both eligible, the leading half is taken when
+        (U+A)*n2 <= (V+B)*n1, else the lagging half. Otherwise as GO.
+WCA     A half is eligible when its weight is non-zero (a for leading, b for
+        lagging) and it has at least one cell. Z = a*(U+A) + b*(V+B) with the
+        raw 16-bit weights, m = n1+n2, n = 64+n1-n2. Used when a half is
+        eligible.
+CC      A training cell of any arm survives when its word is <= CENSOR. Z is
+        the sum of the survivors, m = n = their count. Used when m > 0.
+OS      Range arms only. n = nU+nV, k' = ceil(K*n/(2*Tr)), Z is the k'-th
+        smallest of the n words (counting equal words separately), m = 1.
+        Used when n > 0.
+CMLD    Range arms only. n and k' as OS, Z is the sum of the k' smallest words,
+        m = k'. Used when n > 0.
+OS2D    All four arms. n = nU+nV+2*Td, k' = ceil(K*n/(2*Tr+2*Td)), Z is the
+        k'-th smallest of the n words (counting equal words separately),
+        m = 1. Used when n > 0.
+CMLD2D  All four arms. n and k' as OS2D, Z is the sum of the k' smallest
+        words, m = k'. Used when n > 0.
+======  =====================================================================
 
 On a GO or SO tie both halves have the same mean, so the choice does not change
 the decision. The table index counts the cells that the estimator looked at, so
@@ -647,6 +655,18 @@ a cell at a range edge reads a different table entry from an interior cell. For
 WCA the index is 64+n1-n2 because with a different from b the two edges need
 different entries. The SO rule keeps an edge cell from testing against a single
 short half, for which the 24-bit table cannot hold a large enough multiplier.
+
+The four rank estimators scale K from a full window of N words to the n words a
+cell has, with k' = ceil(K*n/N). N is 2*Tr for OS and CMLD and 2*Tr+2*Td for
+OS2D and CMLD2D. The words of OS2D and CMLD2D are those of the nU+nV range cells
+inside the map and of the Td cells of each of the arms A and B. Doppler wraps and
+DSPAN keeps the window from overlapping itself, so every cell has exactly 2*Td
+Doppler cells and only the range edges shorten n. The table index n is
+therefore at most 2*32+2*8 = 80, and the pooled index n_p, the sum over the
+looks, at most 320. Because K <= N, k' never exceeds n, and RSPAN keeps n at Tr
+or more, so every rank estimator is used at every cell of a job that passed its
+checks. With Td = 0, OS2D and CMLD2D give exactly the Z, m and n of OS and CMLD.
+CENSOR is used by CC alone and is ignored by the rank estimators.
 
 Decision test
 -------------
@@ -689,6 +709,13 @@ or 8 pooled regions of 512 entries, each region covering four rows. A job reads
 entries ``ROW*128`` to ``ROW*128+127`` for its per-look tests and, when pooled,
 ``PREGION*512`` to ``PREGION*512+511`` for the pooled test. Queued jobs with
 different estimators, windows or look counts should use different rows.
+
+For the rank estimators an entry stands for a rank as well as a cell count, and
+k' depends on N and K besides n. Jobs that share an index n but differ in N or
+K therefore need different rows. For example, with K = 12 an interior OS2D cell
+with Tr = 4 and Td = 4 has n = 16 and k' = 12, while an OS2D cell with Tr = 8
+and Td = 2 and nr = 12 range words at an edge also has n = 16, but
+k' = ceil(12*16/20) = 10.
 
 When a job starts and passes its checks, the block copies its row, and its
 pooled region if pooled, into internal shadows (640 cycles at most). A job
@@ -737,7 +764,9 @@ SNR
 Over the participating looks, let Lp be their number, Ps the sum of their CUT
 words, Ns the sum of their n1+n2 and Zs the sum of their U+V+A+B. The CA sums are
 used whatever the estimator, so the SNR does not depend on the estimator or the
-look count. The SNR is
+look count. Note that n1+n2 and U+V+A+B here are the CA counts and sums of the
+window, not the estimator's n and Z. For OS2D and CMLD2D the count equals n, but
+Zs is still the sum of all the training words. The SNR is
 
 ``SNR = 10*log10((Ps/Lp) / (Zs/Ns))`` dB
 
@@ -953,9 +982,9 @@ A job that nothing stops ends DONE by cycle
 
 with these terms:
 
-* T\ :sub:`copy` = max(N\ :sub:`table` + 3, 66) is the start-up copy. N\ :sub:`table`
-  is 128 threshold entries, or 640 with POOLED, and the 65-entry k' table takes
-  66 cycles alongside.
+* T\ :sub:`copy` = max(N\ :sub:`table` + 3, 82) is the start-up copy. N\ :sub:`table`
+  is 128 threshold entries, or 640 with POOLED, and the k' table of 81 entries
+  (n = 0 to 80) takes 82 cycles alongside.
 * N\ :sub:`cube` = D (n\ :sub:`0` + ... + n\ :sub:`L-1`) counts the cube read runs,
   where n\ :sub:`l` is 1 for a look with RSTRIDE = 768 and R otherwise. 2WL
   counts the read-back runs.
@@ -1075,20 +1104,45 @@ Take R = 64, D = 16, Tr = 8, Gr = 2, Td = 2, Gd = 1 and the CUT at (d, r) =
 nU = 1. The lagging arm is cells 6 to 13, nV = 8. Arm A is rows 2 and 3 of
 column 3 and arm B rows 7 and 8. So n1 = 1+2 = 3 and n2 = 8+2 = 10.
 
-=====  ======================================  =====  ============================
-Est.   Z                                       m      Table index
-=====  ======================================  =====  ============================
-CA     U+V+A+B                                 13     13
-GO     U+A if (U+A)*10 >= (V+B)*3, else V+B    3/10   13
-SO     V+B (the leading arm is shortened)      10     13
-WCA    a*(U+A) + b*(V+B)                       13     64+3-10 = 57
-OS     7th smallest of the 9 range cells       1      9
-CMLD   sum of the 7 smallest                   7      9
-=====  ======================================  =====  ============================
+======  ======================================  =====  ============================
+Est.    Z                                       m      Table index
+======  ======================================  =====  ============================
+CA      U+V+A+B                                 13     13
+GO      U+A if (U+A)*10 >= (V+B)*3, else V+B    3/10   13
+SO      V+B (the leading arm is shortened)      10     13
+WCA     a*(U+A) + b*(V+B)                       13     64+3-10 = 57
+OS      7th smallest of the 9 range cells       1      9
+CMLD    sum of the 7 smallest                   7      9
+OS2D    8th smallest of the 13 cells            1      13
+CMLD2D  sum of the 8 smallest                   8      13
+======  ======================================  =====  ============================
 
-For OS and CMLD with K = 12, k' = ceil(12*9/16) = ceil(6.75) = 7. With ROW = 2
-the CA test reads entry 2*128+13 = 269. With the same settings an interior cell
-reads entry 256+20 = 276.
+For OS and CMLD with K = 12, k' = ceil(12*9/16) = ceil(6.75) = 7. OS2D and
+CMLD2D rank the 9 range and 4 Doppler cells out of a full window of N = 20, so
+k' = ceil(12*13/20) = ceil(7.8) = 8. With ROW = 2 the CA test reads entry
+2*128+13 = 269. With the same settings an interior cell reads entry
+256+20 = 276.
+
+Two-dimensional OS at a range edge
+----------------------------------
+
+Take R = 64, D = 16, Tr = 6, Gr = 1, Td = 2, Gd = 1, K = 12 and the CUT at
+r = 0. The leading range arm lies outside the map, so nU = 0, nV = 6 and the
+range arms hold nr = 6 words. With the four Doppler words, n = 10, N = 16 and
+k' = ceil(12*10/16) = ceil(7.5) = 8. Let the range words be 5, 9, 12, 20, 31
+and 40, and the Doppler words of rows d-3, d-2, d+2 and d+3 be 16, 50, 7 and
+15. Sorted together the ten words are 5, 7, 9, 12, 15, 16, 20, 31, 40 and 50.
+
+======  ====================================  =====  ===========
+Est.    Z                                     m      Table index
+======  ====================================  =====  ===========
+OS2D    31, the 8th smallest                  1      10
+CMLD2D  5+7+9+12+15+16+20+31 = 115            8      10
+======  ====================================  =====  ===========
+
+Here k' = 8 exceeds the six range words, so at least two Doppler words are
+among the k' smallest whatever their values. With K = 14, k' = ceil(140/16) = 9
+and OS2D gives Z = 40.
 
 A Doppler window that wraps
 ---------------------------

@@ -91,7 +91,9 @@ feature of the interface specification. Every case also runs every checker in
    * - Config checks
      - ca_config_error, ca_queue_full, cfg_looks, cfg_range, cfg_doppler,
        cfg_window, cfg_spans, cfg_est_fuse, cfg_osk, cfg_cap, cfg_align,
-       cfg_stride, cfg_multi, cm_config (CMODE, CSHIFT, CALIGN)
+       cfg_stride, cfg_multi, cm_config (CMODE, CSHIFT, CALIGN). The EST
+       bit is raised with the codes 9 and 15 in ca_config_error,
+       cfg_est_fuse and cfg_multi.
      - test-regs
      -
      - c_end_config, c_cfg_* (one per bit)
@@ -131,10 +133,19 @@ feature of the interface specification. Every case also runs every checker in
      - test-os
      - formal-os
      - cg_job (estimator bins)
+   * - OS2D and CMLD2D estimators: Doppler arms, split at the range edges,
+       Td = 0, K limits
+     - est2d_missing_ranks, est2d_td0_equal, est2d_k_limits, dir_wide_os2d,
+       est2d_doppler_interferers, est2d_thesis, cm_os2d_detect,
+       est2d_looks_fusion
+     - test-os
+     - formal-os
+     - cg_job (estimator bins), c_os_split_*, c_os_above_*, c_os_below_*
    * - Fusion, k-of-L and pooled
      - ca_two_look, ca_rows_and_looks, ca_saturating_map, est_pooled,
        dir_wide_ca_pooled, dir_wide_go_kofl, est_pooled_one_look,
-       est_wca_pooled_one_look, random seeds
+       est_wca_pooled_one_look, est2d_looks_fusion, dir_wide_os2d, random
+       seeds
      -
      -
      - cg_job (estimator by looks by fusion)
@@ -243,6 +254,77 @@ The false-alarm and detection-probability targets are measured on the model
 alone by ``make targets``, which the test run includes. The model is checked
 bit for bit against the RTL by every case above.
 
+Two-dimensional OS
+------------------
+
+OS2D and CMLD2D are checked at three levels: the os unit testbench against a
+brute-force sort, the top-level cases against the model, and the os checker
+and proof on the split itself.
+
+The os unit testbench (``test-os`` and ``test-os-verilator``) compares every
+bundle with its own sort of the union of the CUT's range training words and its
+2*Td Doppler words, and computes k' = ceil(K*n/N) itself to fill the k' table.
+Its columns look like rowbuf's, with each row's arms at a random rotation of
+the 24 slots and noise in every slot outside them, which os must not read.
+Words are drawn from the full 32-bit range, from 0 to 3 for ties, and from 0,
+1, 2^32-2 and 2^32-1 for saturated words. The jobs are:
+
+* range-only jobs, directed and 20 random;
+* the jobs of review finding 21, Tr = 6, Td = 2, K = 12 and 14 at R = 13 and
+  20, where k' exceeds the range words at r = 0 and r = R-1 of every row;
+* every Tr from 1 to 32 with every Td from 0 to 8, K and Gr drawn;
+* every K from 1 to N for (Tr, Td) = (1, 8), (6, 2), (32, 8), (3, 5) and
+  (16, 0);
+* 30 random 2D jobs, rows abandoned mid-way, and a reset in mid-row.
+
+Every CUT of every row is checked, both range edges included.
+
+The os checker asserts on every bundle of a 2D job that a right split was
+found whenever k' <= n and that at most one split was taken. It also asserts
+the rank of the result against the CUT's training words: fewer than k' words
+are below Z and at least k' are at or below it. For CMLD2D the sum must equal
+the sum of the c words below Z plus (k'-c) times Z.
+``formal-os`` proves the sorting network and the split at a small size against
+a brute-force merge.
+
+Each top-level case below adds one property of the new estimators to the
+comparison with the model.
+
+==========================  ====================================================
+Case                        What it shows
+==========================  ====================================================
+est2d_missing_ranks         OS2D and CMLD2D at r = 0 and r = R-1 with Tr = 6,
+                            Td = 2 and K = 12 and 14, where k' exceeds the
+                            range words (review finding 21)
+est2d_td0_equal             OS2D and CMLD2D with Td = 0 write the same records
+                            as OS and CMLD on the same maps
+est2d_k_limits              K = 1 and K = N, so k' = 1 and k' = n
+dir_wide_os2d               The largest window, Tr = 32, Gr = 4, Td = 8,
+                            Gd = 3, with OS2D on one look at R = 512 and
+                            CMLD2D on four looks pooled at R = 73, where one
+                            cell has all 80 words of every look saturated
+                            (n up to 80, n_p up to 320)
+est2d_doppler_interferers   Interferers in the Doppler arms and in the range
+                            arms, with the same scene under OS, OS2D, CMLD and
+                            CMLD2D
+est2d_thesis                The thesis scenarios at N = 16 and K = 12 with
+                            Tr = 4 and Td = 4
+cm_os2d_detect              OS2D as the spatial test of a clutter map job in
+                            Detect
+est2d_looks_fusion          Each 2D estimator with one to four looks under
+                            k-of-L and pooled fusion
+==========================  ====================================================
+
+Four looks at R = 512 with the largest window take about 2.3 million cycles,
+too long for CI, so ``make release-dir_wide_os2d_full`` runs them before a
+release (OS2D under 2-of-4 fusion and CMLD2D pooled, with targets at the range
+edges and in each other's Doppler arms).
+
+``make targets`` measures the OS2D false-alarm rate at N = 16 (Tr = Td = 4,
+Gr = Gd = 1) and K = 12 on homogeneous exponential maps with 512-cell rows,
+edges included, at a design rate of 1e-4. It must lie within 10% of the OS
+closed form for each cell's n and k', averaged over the cells.
+
 Proofs
 ======
 
@@ -253,7 +335,8 @@ formal-axi_rd  No read beat is lost, duplicated or reordered, at most the limit
                of bursts is outstanding, and the first error is reported
 formal-winsum  Each running sum of one look equals the recomputed window sum
 formal-os      The sorted window stays sorted and holds exactly the window's
-               cells
+               cells. The sorting network sorts, and the split gives the
+               k'-th smallest and the sum of the k' smallest of the union.
 formal-rowbuf  No row slot still in use is overwritten
 formal-ctl     Every job ends, done or in error, within the stated bound
 =============  ==============================================================
@@ -321,7 +404,17 @@ c_snr_noise_zero, c_snr_cut_zero,      A record with NOISE_ZERO, CUT_ZERO or
 c_snr_both_zero                        both
 cg_job                                 A DONE job of each estimator, look count
                                        (1 to 4) and fusion rule (k-of-L or
-                                       pooled), 56 cross bins
+                                       pooled), 72 cross bins
+c_os_split_0 to c_os_split_16          A CUT of an OS2D or CMLD2D job takes
+                                       split j, j Doppler words and k'-j range
+                                       words (seventeen points)
+c_os_above_low, c_os_above_high        A 2D CUT within Tr+Gr cells of the low
+                                       or high range edge takes every range
+                                       word, so its split test reads rank
+                                       nr+1 as plus infinity
+c_os_below_low, c_os_below_high        A 2D CUT near either edge takes no range
+                                       word, so its split test reads rank 0
+                                       as minus infinity
 =====================================  ==========================================
 
 EXOKAY, which the block treats as an error too, is injected by err_exokay and
