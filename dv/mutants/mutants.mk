@@ -6,12 +6,12 @@ MUTANT_LIMIT ?= 1200
 MUTANT_CI_UNITS := $(shell cat dv/mutants/ci_units.txt 2>/dev/null)
 
 # Top-level case sets that catch faults in units without a testbench of their own
-MTEST_CTL := ca_config_error ca_back_to_back err_abort_mid_frame ca_range_stride cm_config cm_abort_watchdog
+MTEST_CTL := ca_config_error ca_back_to_back err_abort_mid_frame ca_range_stride cm_config cm_abort_watchdog cfg_est_fuse est2d_k_limits
 MTEST_AXI_WR := ca_two_look ca_snapshot_4k ca_range_edges cm_cross_4k cm_looks_ranges cm_err_writes
 MTEST_ROWBUF := ca_doppler_shapes ca_two_look ca_doppler_wrap ca_one_row cm_modes_shift cm_throughput_detect
 MTEST_GATHER := ca_write_backpressure ca_cap_overflow ca_snapshot_4k
 MTEST_INTEG := ca_two_look ca_saturating_map
-MTEST_DECIDE := ca_two_look est_go_so est_wca est_pooled cm_pooled cm_cc_alone cm_tc_limits
+MTEST_DECIDE := ca_two_look est_go_so est_wca est_pooled cm_pooled cm_cc_alone cm_tc_limits est2d_looks_fusion
 MTEST_PEAK := ca_doppler_shapes ca_saturated_run ca_one_row ca_filter_off_slope
 MTEST_CMAP := cm_modes_shift cm_looks_ranges cm_pooled cm_tc_limits cm_cross_4k cm_err_reads cm_err_writes cm_abort_watchdog
 
