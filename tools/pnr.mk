@@ -14,7 +14,9 @@ PNR_CORES ?= 3
 PNR_EQ_WALL_S ?= 1800
 
 # Units over 40,000 cells at full size are laid out smaller, from the same
-# files. anm_os at MAX_TR=32 is about 150,000 cells, at MAX_TR=4 about 38,000.
+# files. anm_os at MAX_TR=32 is about 393,000 cells after synthesis, at
+# MAX_TR=4 about 186,000, since its Doppler sort and split do not scale with
+# MAX_TR.
 PNR_PARAMS_anm_os := MAX_TR=4
 
 PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
