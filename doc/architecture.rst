@@ -589,9 +589,11 @@ simulator checks it at full size.
      - Every job ends within the bound of the interface specification
        (section Job-end bound), for DONE, CONFIG, BUS, ABORTED and TIMEOUT
      - Unbounded, k-induction of depth 4 (depth 3 for DONE)
-     - MAX_RANGE 4, MAX_DOPPLER 3, copy of 32 and 64 entries, free clutter
-       mode, shift and bases, C = 2, A = 4, E = 4 and a drain of 4 cycles
-     - 136 s
+     - MAX_RANGE 4, MAX_DOPPLER 3, copy of 32 and 81 entries, free clutter
+       mode, shift and bases, C = 2, A = 4, E = 4 and a drain of 4 cycles;
+       the k' entries and the OSK and EST checks also at range 65 and
+       Doppler 17, where the k' remainder can reach its full width
+     - 135 s
    * - formal-winsum
      - Each running sum of one look equals the recomputed window sum, with
        guard exclusion, edge counts and censoring
@@ -603,10 +605,21 @@ simulator checks it at full size.
      - Unbounded, k-induction of depth 3
      - 9 slots (Tr up to 3, Gr up to 1), 3-bit values
      - 18 s
+   * - formal-os (select)
+     - The Doppler sort feeding the select gives n, k' and the k'-th smallest
+       of the union by counting (rank), and the sum of the k' smallest (sum);
+       the 16-key network sorts (network) and one compare-and-swap orders
+       full 33-bit keys (compare)
+     - Unbounded, k-induction of depth 10
+     - rank: 7 slots (Tr up to 2, Gr up to 1), 4 Doppler words (Td up to 2),
+       3-bit words; sum: 5 slots, 2-bit words; network: 16 one-bit keys over
+       six stages; the arm rotation is left out
+     - 139 s with the window proof
 
 The times were taken with the proofs pinned to two cores of a machine that was
 busy with other work, so they are upper figures. ``make formal`` runs the
-proofs side by side and took 274 s in all on two cores. The wide read-master
+proofs side by side and took 262 s in all on six cores of a busy machine
+(the release 1.1 set took 274 s on two cores). The wide read-master
 proof is kept out of ``make formal`` for its run time. At the shipped limit of
 16 bursts the induction step of the read-master proof did not finish within 45
 minutes, although its cover reaches 16 bursts outstanding with all clients

@@ -2,7 +2,7 @@
 
 Anemone-CFAR is the detection processor of a 4D imaging-radar SoC. It reads up
 to four looks of a 192-channel radar cube over AXI4, integrates each cell's
-channel power into a 32-bit map word, runs a two-dimensional CFAR with seven
+channel power into a 32-bit map word, runs a two-dimensional CFAR with nine
 noise estimators and fusion across looks at one cell a cycle, and writes power
 maps, 32-byte detection records and per-look channel snapshots. A clutter map
 in memory keeps each cell's average power over earlier frames and adds a
@@ -40,6 +40,10 @@ register file with a four-deep job queue.
 - CA, GO, SO, weighted CA, cell-censored CA, OS and censored-mean estimators,
   with range-edge truncation and a division-free decision
   `CUT*m*2^16 >= T[n]*Z` that is bit-exact to the model.
+- Two-dimensional OS and censored-mean estimators (OS2D, CMLD2D) that rank the
+  Doppler arms of the cross together with the range arms, up to 80 training
+  words a look, with a sorting network and a parallel split select at one
+  cell a cycle.
 - k-of-L fusion (AND, OR) or a pooled test across looks, a 3x3 local maximum,
   parabolic offsets in range and Doppler and SNR in Q8.8 dB.
 - A detection cap with an overflow flag; the record count rises only on write
@@ -55,18 +59,19 @@ The interface specification is `doc/interface.rst`, the design is explained in
 `doc/architecture.rst`, and `doc/design_review.rst` keeps the review findings
 with the tests that cover them. Software includes `sw/anm_cfar_regs.h`.
 
-## Release 1.1
+## Release 1.2
 
-This revision is release 1.1, release 1.0 with the clutter-map CFAR added.
+This revision is release 1.2, release 1.1 with the two-dimensional OS and
+CMLD estimators added (release 1.1 added the clutter-map CFAR to release 1.0).
 Every feature of the interface specification is built and runs at the top
-level, the release checks of `make pnr` pass on it (every unit routed with no
-DRC violation and no negative slack at the slow and fast corners, each routed
-netlist proved equal to its RTL, the whole design synthesized with no negative
-slack, and the synthesized netlist passing a top-level case from unknown
-state), and CI runs lint, elaboration, the tests, coverage, the proofs and the
-whole planted-fault table. No known issue corrupts data or hangs the block.
-The known issues below are limits of the verification and thin timing
-margins.
+level, and CI runs lint, elaboration, the tests, coverage, the proofs and the
+whole planted-fault table. Of the release checks of `make pnr`, every unit is
+routed with no DRC violation and no negative slack at the slow and fast
+corners, each routed netlist is proved equal to its RTL, and the synthesized
+netlist passes a top-level case from unknown state. The synthesis of the whole
+design misses the clock by 13.0 ps on its timed netlist at one path of the
+clutter update, which is listed with the other known issues below. No known
+issue corrupts data or hangs the block.
 
 ## Layout
 
@@ -123,21 +128,25 @@ random read-data stalls.
 | Integration rate, one look at R = 512, D = 256 | `make test-full-frame` | 7.96 | at least 6.8 |
 | Integration rate, four looks in clutter Detect mode, packed rows | `make test` (case cm_throughput_detect) | 7.06 | at least 6.8 |
 | False-alarm rate over 10^7 homogeneous cells, design 1e-4, N = 16, noise mean 2^10 | `make targets` (in `make test`) | CA +0.2%, GO +2.1%, SO -1.7%, OS -1.9% | within 10% |
+| OS2D false-alarm rate over 10^7 homogeneous cells, design 1e-4, N = 16 (Tr = Td = 4), K = 12, noise mean 2^10 | `make targets` | -0.8% of the OS closed form (9.92e-5 over 10,112,000 cells) | within 10% |
 | CA detection probability, Swerling 1, N = 16, 5 to 20 dB | `make targets` | largest difference 0.0013 | within 0.02 of the closed form |
 | Two-look AND fusion detection probability | `make targets` | largest difference 0.0016 | within 0.02 of the product form |
 | Clutter test false-alarm rate over 2x10^7 steady-state cell-frames, design 1e-4, noise mean 2^10 | `make targets` | s = 3: +2.0%, s = 5: +2.7% of Nitzberg's product | within 10% |
 | Clutter test detection probability, Swerling 1, 5 to 20 dB, s = 3 and 5 | `make targets` | largest difference 0.0034 | within 0.02 of the product at T/(1+S) |
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
-| Top-level cases | `make test` | 97 cases and 18 random seeds (212 jobs, 77 of them with the clutter map on), each from unknown and from random start state, all pass | all pass |
-| Constrained-random regression | `make random-long` | seeds 1001 to 1100 with clutter map chains in 60% of the cases, 100 of 100 pass | all pass |
-| Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,633 checks, 7.96 samples a cycle; generation 37 s, simulation 363 s on a busy machine | pass |
-| Line and branch coverage of `rtl/` | `make coverage` | lines 99.9% (2,686 of 2,688), branches 100% (912 of 912); every unit at least 99.3%, `anm_cmap` 100%; 142 of 142 cover points hit | 90% of each, every cover point hit |
-| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22` | 43 of 46 killed (the 16 rows M31 to M46 drawn from the lines new or changed for the clutter map all killed), M22 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
-| Layout of every unit at 320 MHz | `make pnr`, `make pnr-unit` | 12 of 12 units routed, 0 DRC, 0 unrouted nets; worst setup +266.9 ps (`anm_ctl`, WC), worst hold +6.3 ps (`anm_axi_rd`, BC); 1,667 s for the layouts on 6 cores | every net routed, no DRC, no negative slack at WC and BC |
+| Top-level cases | `make test` | 105 cases and 18 random seeds (210 random jobs, 44 of them with OS2D or CMLD2D), each from unknown and from random start state, all pass (575,952 checks in the simulator) | all pass |
+| Largest window with four looks at R = 512 (OS2D 2-of-4, CMLD2D pooled) | `make release-dir_wide_os2d_full` | pass; generation 23 s, simulation 154 s | pass |
+| Constrained-random regression | `make random-long` | release 1.2: 42 of seeds 1001 to 1100 had run when this table was written, all pass, and the other 58 were not run; release 1.1: 100 of 100 pass | all pass |
+| Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,633 checks, 7.96 samples a cycle; generation 31 s, simulation 465 s on a busy machine | pass |
+| Line and branch coverage of `rtl/` | `make coverage` | lines 99.9% (2,760 of 2,762), branches 100% (932 of 932); every unit at least 99.3%, `anm_os` 100% of 233 lines and 80 branches; 189 of 189 cover points hit | 90% of each, every cover point hit |
+| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22`, `make mutant-equiv ID=M47` | 50 of 54 killed; of the 8 rows M47 to M54 drawn from the lines new or changed for the 2D estimators, 7 killed and M47 proved equivalent (with K = N the capped step is N either way); M22 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
+| Layout of every unit at 320 MHz | `make pnr`, `make pnr-unit` | 12 of 12 units routed, 0 DRC, 0 unrouted nets; worst setup +253.6 ps (`anm_ctl`, WC), worst hold +3.6 ps (`anm_axi_wr`, BC); 1,254 s for the layouts on 8 busy cores | every net routed, no DRC, no negative slack at WC and BC |
+| Layout of `anm_os` at full size (`MAX_TR=32`) | `make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` | 438,711 cells, 0 DRC, 0 unrouted nets, WC setup +593.5 ps, BC hold +6.6 ps, proved equal | as above |
 | Equivalence of each routed netlist with its RTL | `make pnr`, `make pnr-unit` | 12 of 12 proved | proved |
-| Whole design at the slow corner against 3,125 ps (543,914 cells, 179,582 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +27.5 ps on the timed netlist, +77 ps on the layout estimate | no negative slack |
-| Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (445 checks), every control output known in and after reset, 25 s | pass |
-| CI on two cores, from a clean clone with an empty HOME | `.ci/run` (`make ci`) pinned to two cores with `taskset` | 63 min 19 s wall: lint 25 s, elab 1 s, test 2,500 s, coverage 7 s, formal 385 s, mutants-ci 881 s | about 30 minutes |
+| Whole design at the slow corner against 3,125 ps (778,248 cells, 210,098 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack -13.0 ps on the timed netlist (clutter update, look 0; a known issue), +5 ps on the layout estimate; every `anm_os` endpoint has more than +106 ps | no negative slack |
+| Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (445 checks), every control output known in and after reset, 38 s | pass |
+| CI from a clean clone with an empty HOME | `.ci/run` (`make ci`) pinned to six cores with `taskset` | 48 min 54 s wall: lint 44 s, elab 1 s, test 2,000 s, coverage 5 s, formal 262 s, mutants-ci 613 s (which failed only on M47, proved equivalent after it) | about 30 minutes on two cores |
+| CI on two cores | `.ci/run` pinned to two cores with `taskset` | not finished: after 70 minutes its test step had run 113 of 123 top-level runs in the simulator and 62 of 123 under Verilator (release 1.1: 63 min 19 s for all of CI) | about 30 minutes |
 
 At 7.09 samples a cycle the default two-look frame of 50.3 million samples
 takes 7.1 million cycles, 22 ms at 320 MHz, against the 30 ms budget.
@@ -154,42 +163,48 @@ equal to its RTL.
 
 | Unit | Size | Cells | RAM macros | Area | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
-| `anm_winsum` | full | 152,372 | 0 | 20,952 | +703.8 | +21.7 | +1865.5 | +8.8 |
-| `anm_decide` | full | 101,179 | 1 | 18,022 | +396.3 | +12.0 | +1434.3 | +7.9 |
-| `anm_cmap` | full | 49,281 | 32 | 14,402 | +699.1 | +17.1 | +1714.0 | +7.9 |
-| `anm_rowbuf` | full | 48,357 | 24 | 73,881 | +1243.5 | +19.4 | +1599.9 | +7.7 |
-| `anm_os` | `MAX_TR=4` | 43,461 | 0 | 6,691 | +940.8 | +33.4 | +2030.2 | +8.4 |
-| `anm_regs` | full | 34,010 | 2 | 11,672 | +683.0 | +31.6 | +1269.3 | +11.5 |
-| `anm_peak` | full | 31,358 | 0 | 4,374 | +974.2 | +13.2 | +1767.3 | +8.1 |
-| `anm_axi_wr` | full | 23,934 | 13 | 6,408 | +1440.2 | +19.8 | +1709.3 | +7.7 |
+| `anm_os` | `MAX_TR=4` | 206,175 | 0 | 28,293 | +724.0 | +32.5 | +1786.7 | +8.6 |
+| `anm_winsum` | full | 151,655 | 0 | 20,976 | +630.8 | +26.5 | +1888.4 | +5.4 |
+| `anm_decide` | full | 100,215 | 1 | 17,984 | +460.9 | +17.0 | +1457.2 | +8.4 |
+| `anm_cmap` | full | 49,304 | 32 | 14,380 | +685.3 | +26.8 | +1695.1 | +4.4 |
+| `anm_rowbuf` | full | 48,464 | 24 | 73,970 | +1457.9 | +33.0 | +1625.1 | +13.4 |
+| `anm_regs` | full | 33,442 | 2 | 11,602 | +826.2 | +26.2 | +1343.3 | +10.5 |
+| `anm_peak` | full | 31,216 | 0 | 4,377 | +960.3 | +33.3 | +1752.7 | +8.0 |
+| `anm_axi_wr` | full | 24,487 | 13 | 6,444 | +1438.3 | +20.9 | +1711.3 | +3.6 |
 | `anm_axi_rd` | full | 23,397 | 4 | 11,959 | +1387.3 | +23.0 | +1661.6 | +6.3 |
-| `anm_gather` | full | 11,134 | 4 | 2,746 | +650.3 | +25.0 | +1660.4 | +10.1 |
-| `anm_integ` | full | 10,465 | 0 | 1,364 | +713.0 | +36.6 | +1730.9 | +11.6 |
-| `anm_ctl` | full | 4,818 | 0 | 591 | +266.9 | +23.5 | +1362.0 | +9.9 |
+| `anm_gather` | full | 11,106 | 4 | 2,737 | +700.3 | +23.5 | +1696.0 | +9.9 |
+| `anm_integ` | full | 10,431 | 0 | 1,361 | +697.4 | +30.5 | +1733.1 | +11.1 |
+| `anm_ctl` | full | 4,821 | 0 | 590 | +253.6 | +28.3 | +1356.6 | +8.4 |
 
-Hold is repaired to a margin of 10 ps, so every unit keeps at least 6 ps of
-hold slack at the fast corner. `anm_ctl` is laid out at 20% utilization,
-because it takes the whole job word and its pins do not fit around a smaller
-core.
+Hold is repaired to a margin of 10 ps, but after detailed routing four units
+keep less than that at the fast corner (`anm_axi_wr` +3.6 ps, `anm_cmap`
++4.4 ps, `anm_winsum` +5.4 ps, `anm_axi_rd` +6.3 ps); none is negative.
+`anm_ctl` is laid out at 20% utilization, because it takes the whole job word
+and its pins do not fit around a smaller core.
 
-`anm_os` is laid out at `MAX_TR=4` (about 38,000 cells after synthesis),
-because at the full size of 32 training cells a side it is about 152,000
-cells, above the 40,000 at which a unit is laid out reduced. At full size the
-select of release 1.0 was also routed once outside `make pnr`, with
-`make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` (161,731 cells, WC setup
-+498 ps, hold +21 ps, BC hold +4 ps, 0 DRC, proved); the carry-save sum stage
-of this release was not laid out at full size. `anm_winsum`, `anm_decide` and
-`anm_cmap` are above 40,000 cells too but have no size parameter, so they are
-laid out at full size as units of their own. No layout of the whole top was
-run.
+`anm_os` is laid out at `MAX_TR=4` in `make pnr`. The Doppler sort and split
+select of the 2D estimators do not shrink with `MAX_TR`, so the reduced unit
+is now 206,175 routed cells. At full size it was laid out once with
+`make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=`: 438,711 cells, 58,989 um^2,
+WC setup +593.5 ps and hold +33.8 ps, BC setup +1660.7 ps and hold +6.6 ps,
+0 DRC, 0 unrouted nets, equivalence proved, in 35 minutes on eight cores.
+Unit synthesis at full size (`make synth-unit UNIT=anm_os`) gives 393,203
+cells and 54,775 um^2 against 152,144 cells and 24,199 um^2 in release 1.1,
+with +146 ps of slack. `anm_winsum`, `anm_decide` and `anm_cmap` are above
+40,000 cells too but have no size parameter, so they are laid out at full size
+as units of their own. No layout of the whole top was run.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Layout is unit by unit, with no layout of the whole top, and `anm_os` is laid out at `MAX_TR=4` | The top is about 544,000 cells. The wires between units are covered only by the port budgets of the SDC (20% of the cycle on each side) |
-| The carry-save sum stage of the `anm_os` select has not been laid out at full size (`MAX_TR=32`) | Only the `MAX_TR=4` layout of `make pnr` was run on it; the full-size synthesis meets the clock with it |
-| Thin timing margins: the whole design meets the clock by 27.5 ps on the timed netlist (`make synth`), and `anm_ctl` by 22 ps in its own synthesis | The worst synthesis path is now in the weighted estimator of `anm_decide`; the unit layouts meet setup with at least 266 ps |
+| Layout is unit by unit, with no layout of the whole top, and `anm_os` is laid out at `MAX_TR=4` in `make pnr` | The top is about 778,000 cells. The wires between units are covered only by the port budgets of the SDC (20% of the cycle on each side). `anm_os` was laid out once at full size with this release's RTL |
+| The 2D estimators make `anm_os` 2.6 times larger (393,203 cells at full size in unit synthesis against 152,144) and the whole design 43% larger (778,248 cells against 543,914 in `make synth`) | The 17-lane pick of range ranks k'-16 to k' from 73 window slots is the largest part, about 25,000 cells a look. The arm rotation and the four sorting networks run every cycle, with no gating on a valid step |
+| The split select is proved at four Doppler words with the arm rotation left out; its 17 positions at full size are checked in simulation only | The os unit testbench compares every cell against a sorted union, the os checker bounds Z and the CMLD2D sum on every cell of every run, and every split position is a cover point |
+| Four looks at R = 512 with the largest window run only in the release case `dir_wide_os2d_full` (`make release-dir_wide_os2d_full`), not in CI | That case takes about 2.3 million cycles. In CI `dir_wide_os2d` runs OS2D on one look at R = 512 and CMLD2D on four pooled looks at R = 73, and `est2d_looks_fusion` runs every look count under both fusions at small windows |
+| In `est2d_thesis` the OS and CMLD jobs keep N = 16 with Tr = 8, while the 2D jobs have Tr = 4 and Td = 4 | OS and CMLD refuse K = 12 with Tr = 4, because their K is limited to 2*Tr |
+| The whole design misses the clock by 13.0 ps on the timed netlist of `make synth` (778,248 cells, 210,098 um^2), at the 64-bit sum of look 0 in the clutter update, whose RTL is unchanged since release 1.1; the layout estimate of the same run meets it by 5 ps | Two attempts: the first full synthesis of this release missed by 134.3 ps at the WCA weight registers of `anm_decide`, which drove every look's multipliers; with a kept weight copy per look the same design met the clock by 32.6 ps, and the change of the ID constant alone then moved the worst path to the clutter update and the figure to -13.0 ps. A synthesis that keeps the units as modules missed by 48.6 ps in `anm_winsum`. Each unit's own layout meets setup at WC by at least 253 ps |
+| Hold at the fast corner after routing is below the 10 ps repair margin in four units (`anm_axi_wr` +3.6 ps, `anm_cmap` +4.4 ps, `anm_winsum` +5.4 ps, `anm_axi_rd` +6.3 ps) and in the full-size `anm_os` (+6.6 ps) | None is negative; detailed routing moves the repaired paths after the repair |
 | The read-master proof is unbounded at 4 and at 8 outstanding bursts, not at the shipped 16, and the proof at 8 (`make formal-axi_rd-wide`) now takes 537 s of its 900 s limit | At 16 the induction step did not finish within 45 minutes; the cover reaches 16 outstanding with all three clients delivering, and the bound checker runs at 16 in every simulation |
 | The DONE bound of the sequencer is proved against fixed response times (C = 2, A = 4, E = 4 and a drain of 4 cycles) | Other response times, clutter traffic included, are checked against the same formula by the sequencer's checker in simulation only |
 | The row-buffer proof tracks slot ownership, not the data in the slots | Data through the row buffer is checked by the top-level cases |
@@ -197,5 +212,5 @@ run.
 | In the random regression the read latency is fixed within a job and changes only between steps, and the CI jobs write about 1.7 records each; clutter Detect jobs in the CI seeds give few records | The memory model sets latency per case; the long regression writes more records a job, every clutter word of every job is compared, and the directed `cm_*` cases check Detect decisions |
 | The clutter checker proves that `cm_room` never rises early, not that it rises as soon as it could | A late `cm_room` only slows the scan; the Detect throughput case measures the rate |
 | `anm_axi_wr` has no testbench of its own, so its clutter source is checked by its bound checker and the top-level cases only | The clutter write path is compared word by word in every `cm_*` case, with backpressure and errors |
-| CI takes 63 minutes when pinned to two cores, against the aim of about 30 | Measured the same way, the release 1.0 tree takes 1,656 s for its top-level runs in the simulator against 1,988 s now, so the clutter cases add about a fifth, and the 705 s once stated for the whole test step of release 1.0 cannot be compared with this figure. On the eight cores of the machines at hand CI runs each step with eight jobs |
+| CI takes well over an hour when pinned to two cores, against the aim of about 30 minutes (49 minutes on six cores) | The top-level cases run twice, in the simulator from unknown state and under Verilator with coverage, and the Verilator runs take about half again as long as the simulator's on six cores (1,914 s against 1,235 s); the eight new cases add about 0.85 million cycles to each. Release 1.1 took 63 minutes pinned to two cores. On the eight cores of the machines at hand CI runs each step with eight jobs |
 | The gate-level run is zero-delay and samples the outputs once a cycle | Timing is left to the layout's static analysis |
