@@ -66,25 +66,28 @@ module anm_cmap_update #(
         c_a_reg       <= c_in;
       end
 
-      // Arithmetic shift, a floor division by 2^s
-      reg signed  [DIFF_W-1:0] step_reg;
-      reg         [WORD_W-1:0] c_b_reg;
+      // Arithmetic shift, a floor division by 2^s, and the low half of the sum
+      reg         [  HALF_W:0] low_sum_reg;
+      reg         [HALF_W-1:0] step_high_reg;
+      reg         [HALF_W-1:0] c_high_reg;
       wire signed [DIFF_W-1:0] diff = {diff_high_reg, diff_low_reg};
+      wire signed [DIFF_W-1:0] step = diff >>> shift;
 
       always @(posedge clk) begin
-        step_reg <= diff >>> shift;
-        c_b_reg  <= c_a_reg;
+        low_sum_reg   <= {1'b0, c_a_reg[HALF_W-1:0]} + {1'b0, step[HALF_W-1:0]};
+        step_high_reg <= step[WORD_W-1:HALF_W];
+        c_high_reg    <= c_a_reg[WORD_W-1:HALF_W];
       end
 
-      // Sum, the high half picked by the low carry. We add modulo 2^64, which
-      // is exact because C' lies between C and CUT*2^32.
+      // High half with the registered low carry. A 64-bit sum in one stage
+      // came out of synthesis as a single ripple chain that missed the clock.
+      // We add modulo 2^64, which is exact because C' lies between C and
+      // CUT*2^32.
       reg  [WORD_W-1:0] new_reg;
-      wire [  HALF_W:0] low_sum = {1'b0, c_b_reg[HALF_W-1:0]} + {1'b0, step_reg[HALF_W-1:0]};
-      wire [HALF_W-1:0] high_sum = c_b_reg[WORD_W-1:HALF_W] + step_reg[WORD_W-1:HALF_W];
-      wire [HALF_W-1:0] high_carry = high_sum + 1'b1;
+      wire [HALF_W-1:0] low_carry = {{(HALF_W - 1) {1'b0}}, low_sum_reg[HALF_W]};
 
       always @(posedge clk) begin
-        new_reg <= {low_sum[HALF_W] ? high_carry : high_sum, low_sum[HALF_W-1:0]};
+        new_reg <= {c_high_reg + step_high_reg + low_carry, low_sum_reg[HALF_W-1:0]};
       end
 
       assign new_word[g*WORD_W+:WORD_W] = new_reg;
@@ -109,7 +112,7 @@ module anm_cmap_update #(
 
       // The sign of the step is not needed modulo 2^64
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_step_sign = step_reg[DIFF_W-1];
+      wire unused_step_sign = step[DIFF_W-1];
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
