@@ -368,8 +368,9 @@ and writes, and snapshot reads have their own ID and their own buffer pool, so
 they never wait behind a cube burst that cannot land. axi_rd reserves buffer
 space before it issues a burst, so an R beat always has somewhere to go and the
 R channel never backs up into the peer. axi_wr issues an AW only when all of its
-W beats are buffered, so a write burst once started always completes. axi_wr
-also keeps separate buffer space for map words and gather data. A map burst that
+W beats are buffered, so a write burst once started always completes. Its W
+beats go out from the cycle the AW is presented, without waiting for AWREADY,
+because a slave may wait for W before it accepts the address. axi_wr also keeps separate buffer space for map words and gather data. A map burst that
 is still being packed waits on integ, which may itself be waiting on gather, so
 it must never hold space that gather needs. With that, no unit waits on a unit
 downstream of itself through a shared resource.
@@ -399,7 +400,7 @@ Errors, abort and the watchdog
 A config error ends a job before it issues any AXI traffic. For everything else
 the job unwinds. ctl raises ``unwind``, and from then on no unit starts new
 work. axi_rd takes and drops all outstanding R beats, axi_wr finishes the W
-beats of bursts it has committed to and takes all B responses. When both are
+beats of every burst whose AW it has presented and takes all B responses. When both are
 idle, ctl pulses ``job_clear`` to return all units to their start state and then ends the
 job with its status.
 

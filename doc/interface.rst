@@ -939,9 +939,10 @@ Unwinding
 
 An error response, a ``CTRL.ABORT`` or a watchdog expiry starts unwinding of the
 running job, and ``STATUS.UNWINDING`` rises. From then on the block issues no
-new read burst. It takes and drops all outstanding read beats, completes the
-write bursts whose data it already holds, and takes all write responses. It
-issues no other write. When nothing is outstanding the job ends. The first cause
+new read burst. It takes and drops all outstanding read beats, completes every
+write burst whose AW it has presented, and takes all write responses. It issues
+no other write, so data held for a burst whose AW was not yet presented is
+dropped. When nothing is outstanding the job ends. The first cause
 decides the status (BUS, ABORTED or TIMEOUT). Later causes change neither the
 status nor the error capture, except that an ABORT always empties the job queue
 and a later error is still captured if it is the first of the job. The watchdog

@@ -565,7 +565,6 @@ module anm_axi_wr #(
   reg [`ANM_STRB_W-1:0] wstrb_reg;
   reg wlast_reg;
   reg [LEN_W-1:0] wbeat_reg;
-  reg [`ANM_OUTS_W-1:0] aw_ahead_reg;
 
   wire [SRC_W-1:0] w_src = wq_head[(WORDS_W+LEN_W)+:SRC_W];
   wire [WORDS_W-1:0] w_words = wq_head[LEN_W+:WORDS_W];
@@ -574,11 +573,9 @@ module anm_axi_wr #(
   wire w_cmap = (w_src == SRC_CMAP);
   wire w_map = !w_gather && !w_cmap;
   wire w_src_valid = w_cmap ? cb_out_valid : (w_gather ? gb_out_valid : mb_out_valid);
-  // A burst's first W beat waits for its AW handshake, which some slaves
-  // and interconnects need even though AXI allows W first
-  wire w_start = (wbeat_reg == {LEN_W{1'b0}});
-  wire w_allowed = !w_start || (aw_ahead_reg != {`ANM_OUTS_W{1'b0}});
-  wire w_go = wq_valid && w_src_valid && w_allowed && (!wvalid_reg || m_axi_wready);
+  // A burst's beats go out from the cycle its AW is presented, without
+  // waiting for AWREADY, because a slave may hold AWREADY until it sees W
+  wire w_go = wq_valid && w_src_valid && (!wvalid_reg || m_axi_wready);
   wire w_end = (wbeat_reg + 1'b1 == w_len);
   wire [2:0] map_words = mb_head[`ANM_DATA_W+:3];
 
@@ -608,12 +605,9 @@ module anm_axi_wr #(
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      wvalid_reg   <= 1'b0;
-      wbeat_reg    <= {LEN_W{1'b0}};
-      aw_ahead_reg <= {`ANM_OUTS_W{1'b0}};
+      wvalid_reg <= 1'b0;
+      wbeat_reg  <= {LEN_W{1'b0}};
     end else begin
-      aw_ahead_reg <= aw_ahead_reg + (aw_fire ? OUTS_ONE : {`ANM_OUTS_W{1'b0}}) -
-                      ((w_go && w_start) ? OUTS_ONE : {`ANM_OUTS_W{1'b0}});
       if (w_go) begin
         wvalid_reg <= 1'b1;
         wbeat_reg  <= w_end ? {LEN_W{1'b0}} : wbeat_reg + 1'b1;

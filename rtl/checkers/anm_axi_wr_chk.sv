@@ -490,34 +490,18 @@ module anm_axi_wr_chk #(
       (!err_valid || (err_resp == exp_resp && err_addr == exp_addr && err_source == exp_source)))
   else $error("write error report differs from the B response of its burst");
 
-  // WLAST on the AWLEN-th beat of each burst, bursts in AW order
-  int aw_len  [$];
-  int w_seen;
-  int w_level;
-
-  always_comb w_level = aw_len.size();
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_len.delete();
-      w_seen <= 0;
-    end else begin
-      if (m_axi_awvalid && m_axi_awready) aw_len.push_back(int'(m_axi_awlen));
-      if (m_axi_wvalid && m_axi_wready && w_level > 0) begin
-        if (w_seen == aw_len[0]) begin
-          void'(aw_len.pop_front());
-          w_seen <= 0;
-        end else begin
-          w_seen <= w_seen + 1;
-        end
-      end
-    end
-  end
-
+  // WLAST on the last beat of each burst. W follows grant order, which
+  // a_aw_order ties to AW order, and may run ahead of its AW.
   a_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && m_axi_wready && w_level > 0
-      |-> m_axi_wlast == (w_seen == aw_len[0]))
-  else $error("WLAST not on the AWLEN-th beat");
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |->
+      w_q.size() > 0 && m_axi_wlast == (w_beat + 1 == w_q[0].beats))
+  else $error("W beat outside a granted burst, or WLAST not on its last beat");
+
+  // A burst's first W beat comes no earlier than its AW is presented
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |->
+      w_q.size() > aw_q.size() || (w_q.size() == aw_q.size() && m_axi_awvalid))
+  else $error("W beat ahead of the AW of its burst");
 
   a_bready :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready)
