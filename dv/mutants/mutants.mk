@@ -29,6 +29,7 @@ mutant_cases = for name in $(call mutant_order,$(1)); do \
 mtest-ctl:
 	$(call mutant_cases,$(MTEST_CTL))
 mtest-axi_wr:
+	$(MAKE) --no-print-directory test-axi_wr
 	$(call mutant_cases,$(MTEST_AXI_WR))
 mtest-rowbuf:
 	$(call mutant_cases,$(MTEST_ROWBUF))
