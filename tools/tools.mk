@@ -5,9 +5,11 @@ SYNTH ?= gatesyn
 
 # Runs of one build share its compiled image through this folder; the
 # simulator checks the sources on every run, so a changed file is never
-# taken from it
+# taken from it. make runs the cases side by side, so each run simulates on
+# one thread: the default thread count took several times the CPU time for
+# the same run.
 SIM_CACHE ?= $(BUILD_DIR)/sim-cache
-SIM_OPTIONS ?= --cache $(SIM_CACHE)
+SIM_OPTIONS ?= --cache $(SIM_CACHE) --threads 1
 
 # $(call sim_run,FILELIST,TOP,SEED,PLUSARGS)
 sim_run = $(SIM) sim $(SIM_OPTIONS) -f $(1) --top $(2) --seed $(3) $(4)
