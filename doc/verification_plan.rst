@@ -29,6 +29,19 @@ ends DONE writes them again. Every other byte that is written must be one that
 the model expects. The key words of the case files are listed in
 ``dv/model/gen_case.py``.
 
+Where the specification leaves the order of two events free, the model gives
+the checks of both outcomes and the testbench picks one. A job marked
+``done_or_timeout`` may end DONE or TIMEOUT, because its watchdog may expire in
+the cycle its frame completes. The testbench reads ``RESULT_STATUS`` and then
+checks either the DONE counts and every write and record of the job, or the
+TIMEOUT cause, the halt and counts no larger than those of DONE. Its writes are
+allowed at the end of the case but compared only after a DONE. A request that
+must meet an event no port shows is repeated over a window of cycles around
+it. For example, the ``push_race`` step repeats PUSH on a full job queue until
+one is accepted. The testbench takes the arrival of the running job's result
+from the rise of ``irq``, and every PUSH up to the next cycle, in which the
+head job can start at the earliest, must answer PSLVERR.
+
 ``make test`` runs each case twice. The first run is in the simulator from
 unknown (X) state. The second is under Verilator from a random start state,
 with assertions, line and branch coverage and the cover points on. One
@@ -196,6 +209,14 @@ feature of the interface specification. Every case also runs every checker in
      -
      - formal-ctl
      - c_end_timeout
+   * - Requests that meet a job start or a frame end in one cycle
+     - err_meet_push_start (PUSH in each cycle parity while the head job
+       starts), err_meet_abort_check (ABORT 0 to 7 cycles after the PUSH that
+       starts a job), err_meet_watchdog_end (17 budgets around the length of
+       a job), err_meet_races
+     -
+     -
+     - c_push_refused_at_start, c_abort_in_check, c_watchdog_at_frame_end
    * - Reset in mid-traffic and first access after reset
      - err_reset_mid_traffic, rst_phases_idle, rst_phases_traffic,
        cm_reset_traffic, every case from a random start state
@@ -375,6 +396,12 @@ c_cap_reached                          A DONE job writes exactly CAP records
 c_cap_exceeded                         A DONE job ends with OVF set
 c_jobq_full                            The job queue holds four jobs
 c_push_refused                         A PUSH to the full queue answers PSLVERR
+c_push_refused_at_start                The same in the cycle the head job
+                                       starts
+c_abort_in_check                       An ABORT stops a job in its config
+                                       check, before the table copy
+c_watchdog_at_frame_end                The watchdog expires in the cycle the
+                                       frame completes
 c_lm_greater_dropped                   A declared cell is dropped by a greater
                                        neighbour
 c_lm_tie_earlier_declared_dropped      A declared cell with no greater

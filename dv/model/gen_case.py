@@ -71,7 +71,8 @@ def number(value):
 # Job layout
 
 CASE_KEYS = ("scene", "table", "pool_table", "layout", "interrupted", "rejected", "cmap",
-             "like", "finds", "spatial_misses", "misses", "cube_of", "same_records")
+             "like", "finds", "spatial_misses", "misses", "cube_of", "same_records",
+             "done_or_timeout")
 
 
 def build_job(index, spec):
@@ -497,6 +498,10 @@ def job_cycles(job, cfg, detections):
 #                must fit inside that cube
 #   same_records index of an earlier job whose map words, records and counts the
 #                model must give this job as well, else the case is refused
+#   done_or_timeout  the job may end DONE or TIMEOUT (its watchdog may expire in
+#                the cycle its frame completes). Its writes and records are
+#                allowed but not compared at the end. The done_or_timeout step
+#                compares them all when the job ends DONE
 #
 # Clutter map keys of a job (the Job fields of the model, names or numbers):
 #   cmode        0 Off, 1 Init, 2 Learn, 3 Detect, 4 Alone (5 to 7 are config
@@ -531,7 +536,8 @@ def job_cycles(job, cfg, detections):
 #   reset_values, watchdog, holdb, releaseb, waitirq, timer, rate, config_fault,
 #   trap, check, check_job, err, err_at, err_check, err_info, ended, noerr,
 #   errbursts, slow, wait_addr, pending_read, axi_snap, axi_new, axi_count,
-#   quiet, no_reads, waits, race, irq_latency, table_write, cfg
+#   quiet, no_reads, waits, race, irq_latency, table_write, cfg, push_race,
+#   done_or_timeout
 # Streams of err_at, slow, wait_addr and pending_read (with "look" where it
 # applies, and burst "first", "middle", "last" or an index in issue order):
 #   cube, readback (ARID 0), snap_read (ARID 1), cmap_rd (ARID 2, source 4),
@@ -582,6 +588,7 @@ class Case:
         self.expect = {}
         self.records = {}
         self.prefill = {}
+        self.free = {}
         self.captured = {}
         self.clutter = {}
         self.preloaded = set()
@@ -700,6 +707,10 @@ class Case:
             early = bool(spec.get("interrupted"))
             clutter = clutter_beats(job) if result.status == am.RES_DONE else set()
             own = {}
+            if spec.get("done_or_timeout"):
+                self.either_outcome(index, spec, result, clutter)
+                apply_writes(state, result)
+                continue
             for addr, (data, mask) in result.writes.items():
                 if addr in clutter:
                     self.clutter_write(addr, data, mask, early, index)
@@ -717,6 +728,20 @@ class Case:
                     self.prefill[addr] = image
             self.job_expect.append((own, dict(result.records)))
             apply_writes(state, result)
+
+    def either_outcome(self, index, spec, result, clutter):
+        """Writes of a job that may end DONE or TIMEOUT: allowed in the final
+        check, and compared whole in its own expect file."""
+        if spec.get("interrupted") or clutter or result.status != am.RES_DONE:
+            raise SystemExit("%s: job %d: done_or_timeout needs a job that passes its checks, "
+                             "with no clutter writes and not interrupted" % (self.name, index))
+        for addr, (data, mask) in result.writes.items():
+            self.claim(addr, index)
+            self.free[addr] = bytes(0xFF if m else 0 for m in mask)
+        for addr in result.records:
+            self.claim(addr, index)
+            self.free[addr] = b"\xff" * am.BEAT_BYTES
+        self.job_expect.append((dict(result.writes), dict(result.records)))
 
     def run_model(self, job, mem):
         return am.run_job(job, mem, self.table, self.spec.get("max_range", am.MAX_RANGE),
@@ -787,7 +812,8 @@ class Case:
                                 self.spec.get("max_doppler", am.MAX_DOPPLER))
 
     def claim(self, addr, index):
-        if addr in self.expect or addr in self.records or addr in self.clutter:
+        if (addr in self.expect or addr in self.records or addr in self.clutter
+                or addr in self.free):
             raise SystemExit("%s: job %d writes beat %010X that another write owns"
                              % (self.name, index, addr))
         if addr in self.mem.beats:
@@ -1088,6 +1114,57 @@ class Case:
             s.write(am.REG_CTRL, am.CTRL_RESUME)
             s.read(am.REG_STATUS, 0, 2)
 
+    def step_push_race(self, step):
+        """PUSH of the staged job, repeated on a full job queue until the head
+        job has started. Every PUSH up to the start cycle must answer PSLVERR."""
+        self.script.add("MARK push race at the start of the head job")
+        self.script.add("PUSHRACE %d" % step.get("tries", 20000))
+
+    def step_done_or_timeout(self, step):
+        """The result of a job whose watchdog may expire in the cycle its frame
+        completes. The specification leaves that order free, so the testbench
+        reads the status and checks one of two outcomes: DONE with its counts
+        and every write and record compared, or TIMEOUT with its cause raised,
+        counts at most those of DONE and the queue halted, then resumed."""
+        s = self.script
+        index = step["job"]
+        job, result = self.jobs[index], self.results[index]
+        if not self.job_specs[index].get("done_or_timeout"):
+            raise SystemExit("%s: job %d is not marked done_or_timeout" % (self.name, index))
+        s.add("MARK result of job %d, DONE or TIMEOUT" % index)
+        s.poll(am.REG_RESULT_STATUS, am.RESULT_VALID, am.RESULT_VALID,
+               step.get("timeout", job_cycles(job, self.cfg, len(result.detections))))
+        s.read(am.REG_RESULT_TAG, job.tag)
+        s.add("QUIET %d" % step.get("quiet", 300))
+
+        done = Script()
+        done.read(am.REG_RESULT_STATUS, result.status_word)
+        done.read(am.REG_RESULT_RECORDS, result.record_count)
+        done.read(am.REG_RESULT_SAT, result.sat_count)
+        done.read(am.REG_STATUS, 1 << 8, STATUS_JOB_FIELDS)
+        done.read(am.REG_IRQ_STATUS, am.IRQ_JOB_END, 7)
+        done.add("CHECKFILE expect_job%d.txt" % index)
+
+        timeout = Script()
+        timeout.read(am.REG_RESULT_STATUS, am.RESULT_VALID | am.RES_TIMEOUT, 0x800000FF)
+        timeout.add("RLE %04X %08X %08X" % (am.REG_RESULT_RECORDS, 0xFFFFFFFF,
+                                            result.record_count))
+        timeout.add("RLE %04X %08X %08X" % (am.REG_RESULT_SAT, 0xFFFFFFFF, result.sat_count))
+        timeout.read(am.REG_STATUS, am.STATUS_HALTED | 1 << 8, STATUS_JOB_FIELDS)
+        timeout.read(am.REG_IRQ_STATUS, am.IRQ_JOB_END | am.IRQ_TIMEOUT, 7)
+        timeout.write(am.REG_CTRL, am.CTRL_RESUME)
+
+        s.add("IF %04X %08X %08X %d %d" % (am.REG_RESULT_STATUS, am.RESULT_VALID | am.RES_DONE,
+                                           0x800000FF, len(done.lines), len(timeout.lines)))
+        s.lines += done.lines + timeout.lines
+        self.step_err_check({"job": index})
+        s.read(am.REG_OUTSTANDING, 0)
+        s.write(am.REG_CTRL, am.CTRL_POP)
+        s.read(am.REG_RESULT_STATUS, 0)
+        s.read(am.REG_STATUS, 0, STATUS_JOB_FIELDS)
+        s.write(am.REG_IRQ_STATUS, 7)
+        s.add("WAITIRQ 0 4")
+
     def step_ctrl(self, step):
         """One CTRL write with several bits, after staging a job if given."""
         bits = {"PUSH": am.CTRL_PUSH, "ABORT": am.CTRL_ABORT, "RESUME": am.CTRL_RESUME,
@@ -1255,9 +1332,10 @@ class Case:
                 beats[addr] = (value, known)
             if allowed != known:
                 free[addr] = allowed
+        free.update(self.free)
         write_expect(os.path.join(outdir, "expect.txt"), beats, self.records, free)
         for step in self.spec.get("steps", []):
-            if step["op"] == "check_job":
+            if step["op"] in ("check_job", "done_or_timeout"):
                 writes, records = self.job_expect[step["job"]]
                 write_expect(os.path.join(outdir, "expect_job%d.txt" % step["job"]),
                              writes, records, {})

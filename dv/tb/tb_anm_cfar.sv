@@ -1007,6 +1007,106 @@ module tb_anm_cfar
              arrival, edges[0], edges[$], hit ? "hit" : "missed");
   endtask
 
+  // Requests that meet a sequencer event
+
+  // PUSHRACE tries: PUSH repeated back to back on a full job queue until one
+  // is accepted, while the running job ends. Its result arrives at edge a and
+  // irq rises at a+1. The head job can start in cycle a+1 at the earliest, and
+  // a PUSH in its start cycle judges the queue as it stood before, so every
+  // PUSH up to edge a+1 must be refused.
+  task automatic push_race();
+    longint tries;
+    longint unsigned edges[$];
+    logic error;
+    bit timed_out;
+    bit accepted;
+    bit hit;
+    longint start;
+
+    parse_error = words.size() != 2;
+    tries = arg_decimal(1);
+    if (parse_error) begin
+      not_understood();
+      return;
+    end
+    if (!arm_irq_watch()) return;
+    accepted = 1'b0;
+    for (longint i = 0; i < tries && !accepted; i++) begin
+      u_apb.write(`ANM_REG_CTRL, 32'h1, 4'hF, error, timed_out);
+      if (timed_out) begin
+        fail($sformatf("apb.txt line %0d: PUSH never completed", line_number));
+        finish_test();
+      end
+      edges.push_back(cycle);
+      check(!$isunknown(error), $sformatf(
+            "apb.txt line %0d: PUSH at edge %0d answered PSLVERR %b", line_number, cycle, error));
+      accepted = (error === 1'b0);
+    end
+    wait_cycles(4);
+    irq_watch = 1'b0;
+    check(accepted, $sformatf(
+          "apb.txt line %0d: PUSHRACE not accepted in %0d tries", line_number, tries));
+    if (irq_rise < 0) begin
+      fail($sformatf("apb.txt line %0d: PUSHRACE: irq never rose", line_number));
+      return;
+    end
+    start = irq_rise;
+    hit   = 1'b0;
+    foreach (edges[i]) if (longint'(edges[i]) == start) hit = 1'b1;
+    check(longint'(edges[0]) < start && longint'(edges[$]) > start, $sformatf(
+          "apb.txt line %0d: PUSHRACE from edge %0d, accepted at edge %0d, result at edge %0d",
+          line_number,
+          edges[0],
+          edges[$],
+          start - 1
+          ));
+    $display("PUSHRACE result at edge %0d, %0d refused, accepted at edge %0d, start cycle %s",
+             start - 1, edges.size() - 1, edges[$], hit ? "hit" : "missed");
+  endtask
+
+  // IF addr want mask first second: read a register, then run the next first
+  // lines of the script and skip the second lines after them when the read
+  // matches, or skip the first lines and run the second ones when it does not.
+  // It picks the checks of one outcome where the specification allows two.
+  int skip_first = 0;
+  int skip_last = -1;
+
+  task automatic branch();
+    longint unsigned addr;
+    longint unsigned want;
+    longint unsigned mask;
+    longint first_lines;
+    longint second_lines;
+    logic [`ANM_APB_DATA_W-1:0] data;
+    logic error;
+    bit timed_out;
+    bit matched;
+
+    parse_error = words.size() != 6;
+    addr = arg_hex(1, `ANM_APB_ADDR_W);
+    want = arg_hex(2, `ANM_APB_DATA_W);
+    mask = arg_hex(3, `ANM_APB_DATA_W);
+    first_lines = arg_decimal(4);
+    second_lines = arg_decimal(5);
+    if (parse_error || first_lines < 0 || second_lines < 0) begin
+      not_understood();
+      return;
+    end
+    u_apb.read(`ANM_APB_ADDR_W'(addr), data, error, timed_out);
+    check(!timed_out && error === 1'b0 && !$isunknown(data), $sformatf(
+          "apb.txt line %0d: IF read %04h = %08h PSLVERR %b", line_number, addr, data, error));
+    matched = (64'(data) & mask) === (want & mask);
+    if (matched) begin
+      skip_first = line_number + int'(first_lines) + 1;
+      skip_last  = line_number + int'(first_lines + second_lines);
+    end else begin
+      skip_first = line_number + 1;
+      skip_last  = line_number + int'(first_lines);
+    end
+    $display("IF at apb.txt line %0d: %04h = %08h, %s lines run", line_number, addr, data,
+             matched ? "first" : "second");
+  endtask
+
   task automatic run_line();
     longint value;
     string  text;
@@ -1067,6 +1167,8 @@ module tb_anm_cfar
                 u_apb.last_waits));
       end
       "RACE": race();
+      "PUSHRACE": push_race();
+      "IF": branch();
       "RELEASEALL": u_mem.release_all();
       "ERRMARK": u_mem.mark_errors();
       "SAMECYCLE":
@@ -1125,6 +1227,7 @@ module tb_anm_cfar
       line_number++;
       words = split(line_text);
       if (words.size() == 0 || words[0][0] == "#") continue;
+      if (line_number >= skip_first && line_number <= skip_last) continue;
       run_line();
     end
     $fclose(fd);

@@ -25,6 +25,15 @@ module anm_cover_chk (
     input logic jobq_full,
     input logic push_refused,
 
+    // Sequencer events that meet requests
+    input logic job_start,
+    input logic job_clear,
+    input logic job_run,
+    input logic abort_req,
+    input logic stop_now,
+    input logic frame_end,
+    input logic wd_expired,
+
     // Local-maximum filter, stage 0 and stage 1 of the peak unit
     input logic                    first_row,
     input logic                    last_row,
@@ -181,6 +190,17 @@ module anm_cover_chk (
   c_push_refused :
   cover property (@(posedge clk) disable iff (!rst_n) apb_done && push_refused);
 
+  // Requests in the exact cycle of a sequencer event. job_clear is high in the
+  // check and at the end of an unwound job, and stop_now only while the job is
+  // live, so together they mark an abort taken in the check, ahead of the copy.
+  c_push_refused_at_start :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_done && push_refused && job_start);
+  c_abort_in_check :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_req && stop_now && job_clear);
+  c_watchdog_at_frame_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_run && frame_end && wd_expired && stop_now);
+
   // Scan order of each neighbour, aligned with the peak unit's stage 1
   logic [7:0] earlier;
   logic [7:0] earlier_reg;
@@ -332,6 +352,13 @@ bind anm_cfar anm_cover_chk u_cover_chk (
     .apb_done     (u_regs.apb_done),
     .jobq_full    (u_regs.jobq_full),
     .push_refused (u_regs.push_refused),
+    .job_start    (job_start),
+    .job_clear    (job_clear),
+    .job_run      (job_run),
+    .abort_req    (abort_req),
+    .stop_now     (u_ctl.stop_now),
+    .frame_end    (u_ctl.frame_complete),
+    .wd_expired   (u_ctl.wd_expired_reg),
     .first_row    (u_peak.first_row),
     .last_row     (u_peak.last_row),
     .single_row   (u_peak.single_row_reg),
