@@ -340,10 +340,10 @@ With four looks the scan needs one clutter beat a cycle, against the 0.9 that
 the R channel gives at 10% stalls, so the scan then runs at the rate of the
 clutter reads. Four chunks a look do not hide 200 cycles of latency behind a
 full cube pool either, so a Detect row scan takes about 600 to 900 cycles
-instead of R+Gr+Tr (review finding 16). This costs nothing that a target
+instead of R+Gr+Tr (review finding 19). This costs nothing that a target
 depends on, because a two-look row takes about 27,000 cycles to fill. The
 clutter reads add 8 bytes to the 768 of each cell and look (1.04%), reads and
-writes together 2.1% of the cube traffic (review finding 17), so the packed
+writes together 2.1% of the cube traffic (review finding 20), so the packed
 integration rate drops from about 7.2 to 7.13 samples a cycle.
 
 An in-place update is safe because a word is always read before it is

@@ -263,7 +263,8 @@ feature of the interface specification. Every case also runs every checker in
        row buffer takes words), cm_throughput_detect
      -
      -
-     - c_cm_fifo_wait, c_cm_stage_full
+     - c_cm_fifo_wait, c_cm_stage_full, c_fork_rowbuf_alone,
+       c_fork_map_alone
 
 The random seeds are drawn by ``dv/model/gen_random.py`` from the seed lists in
 ``dv/tests/cases/random``. Each seed is a whole case of several jobs queued back
@@ -402,6 +403,10 @@ c_abort_in_check                       An ABORT stops a job in its config
                                        check, before the table copy
 c_watchdog_at_frame_end                The watchdog expires in the cycle the
                                        frame completes
+c_fork_rowbuf_alone                    rowbuf takes a map word while the map
+                                       writer stalls
+c_fork_map_alone                       The map writer takes a map word while
+                                       rowbuf stalls
 c_lm_greater_dropped                   A declared cell is dropped by a greater
                                        neighbour
 c_lm_tie_earlier_declared_dropped      A declared cell with no greater

@@ -25,6 +25,12 @@ module anm_cover_chk (
     input logic jobq_full,
     input logic push_refused,
 
+    // Fork of each map word to rowbuf and the map writer
+    input logic integ_rb_valid,
+    input logic integ_rb_ready,
+    input logic integ_mw_valid,
+    input logic integ_mw_ready,
+
     // Sequencer events that meet requests
     input logic job_start,
     input logic job_clear,
@@ -187,6 +193,14 @@ module anm_cover_chk (
   cover property (@(posedge clk) disable iff (!rst_n) done && overflow);
   c_jobq_full :
   cover property (@(posedge clk) disable iff (!rst_n) jobq_full);
+  // One consumer of a map word takes it while the other stalls
+  c_fork_rowbuf_alone :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      integ_rb_valid && integ_rb_ready && integ_mw_valid && !integ_mw_ready);
+  c_fork_map_alone :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      integ_mw_valid && integ_mw_ready && integ_rb_valid && !integ_rb_ready);
+
   c_push_refused :
   cover property (@(posedge clk) disable iff (!rst_n) apb_done && push_refused);
 
@@ -335,50 +349,54 @@ module anm_cover_chk (
 endmodule
 
 bind anm_cfar anm_cover_chk u_cover_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_cfg      (job_cfg),
-    .job_end      (job_end),
-    .end_status   (end_status),
-    .cfg_err      (cfg_err),
-    .record_count (gth_record_count),
-    .overflow     (gth_overflow),
-    .rd_err_valid (rd_err_valid),
-    .rd_err_resp  (rd_err_resp),
-    .rd_err_source(rd_err_source),
-    .wr_err_valid (wr_err_valid),
-    .wr_err_resp  (wr_err_resp),
-    .wr_err_source(wr_err_source),
-    .apb_done     (u_regs.apb_done),
-    .jobq_full    (u_regs.jobq_full),
-    .push_refused (u_regs.push_refused),
-    .job_start    (job_start),
-    .job_clear    (job_clear),
-    .job_run      (job_run),
-    .abort_req    (abort_req),
-    .stop_now     (u_ctl.stop_now),
-    .frame_end    (u_ctl.frame_complete),
-    .wd_expired   (u_ctl.wd_expired_reg),
-    .first_row    (u_peak.first_row),
-    .last_row     (u_peak.last_row),
-    .single_row   (u_peak.single_row_reg),
-    .filter       (u_peak.filter_reg),
-    .s1_valid     (u_peak.s1_valid_reg),
-    .s1_fused     (u_peak.s1_fused_reg),
-    .s1_inner     (u_peak.s1_inner_reg),
-    .s1_report    (u_peak.report),
-    .s1_present   (u_peak.s1_present_reg),
-    .s1_tie_wins  (u_peak.s1_tie_wins_reg),
-    .s1_centre    (u_peak.s1_centre_reg),
-    .s1_up_left   (u_peak.s1_power_reg[0]),
-    .s1_up        (u_peak.s1_power_reg[1]),
-    .s1_up_right  (u_peak.s1_power_reg[2]),
-    .s1_left      (u_peak.s1_power_reg[3]),
-    .s1_right     (u_peak.s1_power_reg[4]),
-    .s1_down_left (u_peak.s1_power_reg[5]),
-    .s1_down      (u_peak.s1_power_reg[6]),
-    .s1_down_right(u_peak.s1_power_reg[7]),
-    .pk_valid     (pk_valid),
-    .pk_noise_zero(pk_noise_zero),
-    .pk_cut_zero  (pk_cut_zero)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_cfg       (job_cfg),
+    .job_end       (job_end),
+    .end_status    (end_status),
+    .cfg_err       (cfg_err),
+    .record_count  (gth_record_count),
+    .overflow      (gth_overflow),
+    .rd_err_valid  (rd_err_valid),
+    .rd_err_resp   (rd_err_resp),
+    .rd_err_source (rd_err_source),
+    .wr_err_valid  (wr_err_valid),
+    .wr_err_resp   (wr_err_resp),
+    .wr_err_source (wr_err_source),
+    .apb_done      (u_regs.apb_done),
+    .jobq_full     (u_regs.jobq_full),
+    .push_refused  (u_regs.push_refused),
+    .integ_rb_valid(u_integ.rb_valid),
+    .integ_rb_ready(u_integ.rb_ready),
+    .integ_mw_valid(u_integ.mw_valid),
+    .integ_mw_ready(u_integ.mw_ready),
+    .job_start     (job_start),
+    .job_clear     (job_clear),
+    .job_run       (job_run),
+    .abort_req     (abort_req),
+    .stop_now      (u_ctl.stop_now),
+    .frame_end     (u_ctl.frame_complete),
+    .wd_expired    (u_ctl.wd_expired_reg),
+    .first_row     (u_peak.first_row),
+    .last_row      (u_peak.last_row),
+    .single_row    (u_peak.single_row_reg),
+    .filter        (u_peak.filter_reg),
+    .s1_valid      (u_peak.s1_valid_reg),
+    .s1_fused      (u_peak.s1_fused_reg),
+    .s1_inner      (u_peak.s1_inner_reg),
+    .s1_report     (u_peak.report),
+    .s1_present    (u_peak.s1_present_reg),
+    .s1_tie_wins   (u_peak.s1_tie_wins_reg),
+    .s1_centre     (u_peak.s1_centre_reg),
+    .s1_up_left    (u_peak.s1_power_reg[0]),
+    .s1_up         (u_peak.s1_power_reg[1]),
+    .s1_up_right   (u_peak.s1_power_reg[2]),
+    .s1_left       (u_peak.s1_power_reg[3]),
+    .s1_right      (u_peak.s1_power_reg[4]),
+    .s1_down_left  (u_peak.s1_power_reg[5]),
+    .s1_down       (u_peak.s1_power_reg[6]),
+    .s1_down_right (u_peak.s1_power_reg[7]),
+    .pk_valid      (pk_valid),
+    .pk_noise_zero (pk_noise_zero),
+    .pk_cut_zero   (pk_cut_zero)
 );
