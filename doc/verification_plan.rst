@@ -481,3 +481,31 @@ any instance ran it. Lines that cannot be reached, such as the default of a
 case that lists every value, are listed in ``dv/coverage/exclusions.txt`` with
 their reasons. The report checks that each listed line still reads as written
 and still has a point, so an exclusion cannot silently drift onto other code.
+
+Planted faults
+==============
+
+Each row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: one operator
+of one RTL line changed, applied by ``dv/mutants/run.py`` to a copy of the
+tree and run against the row's test. ``dv/mutants/draw.py`` draws the rows
+from the lines of the units listed in ``dv/mutants/units.tsv`` and only adds
+rows to the table. Declarations, constant loads, loop headers and replication
+counts are not drawn. A later feature draws from the lines it added or
+changed (``--changed-since`` with the revision before it), half of them in
+control units where such lines exist.
+
+=========  ==============================================================
+Rows       Drawn from
+=========  ==============================================================
+M01-M30    Every unit of release 1.0
+M31-M46    Lines new or changed for the clutter map (8 control, 8 datapath)
+M47-M54    Lines new or changed for OS2D and CMLD2D (2 control in anm_ctl,
+           the only control unit changed, and 6 datapath)
+M55        Lines changed by the two-stage clutter update sum
+           (``--draw axi_wr,cmap_update --control 1 --datapath 1 --seed 17``);
+           the only changed control line of the write master is a
+           declaration, so no control row could be drawn
+=========  ==============================================================
+
+A row that survives must be waived with its reason or proved equivalent by
+``make mutant-equiv ID=...``, or ``make mutants-ci`` fails.
