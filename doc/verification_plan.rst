@@ -53,8 +53,11 @@ under a Verilator build of its own from a random start state.
 ===================  =====================================================
 Target               What it runs
 ===================  =====================================================
-``make test``        Unit testbenches, model tests and target measurements,
-                     and every top-level case in both runs
+``make test``        Unit testbenches, model tests (among them the check of
+                     the C header ``sw/anm_cfar_regs.h`` against the
+                     specification, the model and the RTL defines) and
+                     target measurements, and every top-level case in both
+                     runs
 ``make coverage``    Merges the coverage of the Verilator runs, applies
                      ``dv/coverage/exclusions.txt`` and checks the figures
                      and the cover points

@@ -24,3 +24,10 @@ model-cases:
 	  done; \
 	  echo "$$name: generated"; \
 	done
+
+# Software register header against the specification, the model and the RTL defines
+MODEL_TESTS += header-check
+
+.PHONY: header-check
+header-check:
+	$(PYTHON) $(MODEL_DIR)/check_header.py --work $(BUILD_DIR)/header
