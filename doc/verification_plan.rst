@@ -126,6 +126,13 @@ feature of the interface specification. Every case also runs every checker in
      - test-axi_rd
      - formal-axi_rd
      -
+   * - Write bursts, strobes and order (map, record, snapshot and clutter
+       writes), AWREADY held until W arrives
+     - every case, ca_write_backpressure, cm_write_backpressure,
+       cm_write_hold, cm_cross_4k
+     - test-axi_wr
+     -
+     -
    * - Row buffer and Doppler wrap
      - ca_doppler_wrap, ca_one_row, ca_back_to_back, ca_doppler_shapes,
        dir_wide_* (W = 11), dir_full_frame
@@ -197,7 +204,7 @@ feature of the interface specification. Every case also runs every checker in
        err_snapshot_reads, err_map_writes, err_record_writes,
        err_snapshot_writes, err_second_error, err_read_write_same_cycle,
        err_exokay, err_exokay_cube, cm_err_reads, cm_err_writes
-     - test-axi_rd
+     - test-axi_rd, test-axi_wr
      - formal-ctl
      - c_end_bus, c_err_*
    * - Abort
