@@ -67,19 +67,30 @@ package anm_tb_pkg;
   // with side effects inside a && chain is not skipped by every simulator.
   bit parse_error = 1'b0;
 
-  // Hex without 0x, at most 64 digits
+  // Hex without 0x, at most 64 digits. Digits are gathered eight at a time
+  // in a word, because a shift of the 256-bit value per digit dominated the
+  // loading of large memory images.
   function automatic logic [255:0] hex_value(string word);
     logic [255:0] value = '0;
+    logic [31:0] group = '0;
+    int grouped = 0;
     byte character;
     if (word.len() == 0 || word.len() > 64) parse_error = 1'b1;
     for (int i = 0; i < word.len(); i++) begin
       character = word[i];
-      value = value << 4;
-      if (character >= "0" && character <= "9") value[3:0] = 4'(int'(character) - "0");
-      else if (character >= "a" && character <= "f") value[3:0] = 4'(int'(character) - "a" + 10);
-      else if (character >= "A" && character <= "F") value[3:0] = 4'(int'(character) - "A" + 10);
+      group = group << 4;
+      if (character >= "0" && character <= "9") group[3:0] = 4'(int'(character) - "0");
+      else if (character >= "a" && character <= "f") group[3:0] = 4'(int'(character) - "a" + 10);
+      else if (character >= "A" && character <= "F") group[3:0] = 4'(int'(character) - "A" + 10);
       else parse_error = 1'b1;
+      grouped++;
+      if (grouped == 8) begin
+        value = {value[223:0], group};
+        group = '0;
+        grouped = 0;
+      end
     end
+    if (grouped != 0) value = (value << (4 * grouped)) | 256'(group);
     return value;
   endfunction
 

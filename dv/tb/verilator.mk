@@ -7,8 +7,16 @@ VLT_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
   --x-assign unique --x-initial unique --coverage-line --coverage-user
 VLT_RUN_FLAGS := +verilator+rand+reset+2
 VLT_BUILD_JOBS ?= 2
-# The unit runs take seconds, so their builds skip most C++ optimization
+# The top-level model is about 50 MB of C++. At -O1 it builds in a fraction
+# of the time of the default -Os and runs as fast, and -O2 took twice as long
+# to build and ran no faster.
+VLT_TOP_OPT ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+# Most unit runs take seconds, so their builds skip C++ optimization. The os
+# unit runs for minutes at -O0, so its per-cycle code is built at -O1.
 VLT_UNIT_OPT ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+VLT_FAST_UNITS ?= os
+VLT_FAST_UNIT_OPT ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+vlt_unit_opt = $(if $(filter $(1),$(VLT_FAST_UNITS)),$(VLT_FAST_UNIT_OPT),$(VLT_UNIT_OPT))
 VLT_DEPS := $(wildcard rtl/*.v rtl/*.vh rtl/checkers/*.sv rtl/*.f dv/models/*.v dv/models/*.f)
 
 # $(call vlt_build,FILELIST,TOP,OBJDIR,BINARY,OPTIONS)
@@ -33,7 +41,7 @@ TOP_TESTS := test-top-random $(TOP_TESTS)
 vlt-top-build: $(VLT_TOP_BIN)
 
 $(VLT_TOP_BIN): $(VLT_DEPS) $(TB_DEPS)
-	$(call vlt_build,$(TOP_TB_F),tb_anm_cfar,$(VLT_TOP_DIR)/obj,Vtb_anm_cfar,)
+	$(call vlt_build,$(TOP_TB_F),tb_anm_cfar,$(VLT_TOP_DIR)/obj,Vtb_anm_cfar,$(VLT_TOP_OPT))
 
 # make build/top-verilator/runs/NAME/result runs one case
 $(VLT_TOP_RUNS)/%/result: $(VLT_TOP_BIN) $(TOP_CASES)/%/generated
@@ -52,7 +60,7 @@ VLT_UNIT_RUNS := $(VLT_UNIT_DIR)/runs
 UNIT_SEED ?= 3
 
 $(VLT_UNIT_DIR)/%/Vtb: $(VLT_DEPS) $$(wildcard dv/units/$$*/*.f dv/units/$$*/*.sv)
-	$(call vlt_build,dv/units/$*/$*.f,tb_anm_$*,$(VLT_UNIT_DIR)/$*,Vtb,$(VLT_UNIT_OPT))
+	$(call vlt_build,dv/units/$*/$*.f,tb_anm_$*,$(VLT_UNIT_DIR)/$*,Vtb,$(call vlt_unit_opt,$*))
 
 $(VLT_UNIT_RUNS)/%/result: $(VLT_UNIT_DIR)/%/Vtb
 	@rm -rf $(@D)
