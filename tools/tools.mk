@@ -5,9 +5,8 @@ SYNTH ?= gatesyn
 
 # Runs of one build share its compiled image through this folder; the
 # simulator checks the sources on every run, so a changed file is never
-# taken from it. make runs the cases side by side, so each run simulates on
-# one thread: the default thread count took several times the CPU time for
-# the same run.
+# taken from it. make already runs one case a core, so each run simulates
+# on one thread rather than compete with the other runs for cores.
 SIM_CACHE ?= $(BUILD_DIR)/sim-cache
 SIM_OPTIONS ?= --cache $(SIM_CACHE) --threads 1
 
