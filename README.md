@@ -59,19 +59,23 @@ The interface specification is `doc/interface.rst`, the design is explained in
 `doc/architecture.rst`, and `doc/design_review.rst` keeps the review findings
 with the tests that cover them. Software includes `sw/anm_cfar_regs.h`.
 
-## Release 1.2
+## Release 1.2.1
 
-This revision is release 1.2, release 1.1 with the two-dimensional OS and
-CMLD estimators added (release 1.1 added the clutter-map CFAR to release 1.0).
+This revision is release 1.2.1, release 1.2 with two fixes. The write master
+now presents W beats from the cycle it presents their AW, where it used to
+wait for AWREADY, which would hang against a slave that holds AWREADY until it
+sees W (AXI4 allows that slave). The clutter update now takes the high half of
+its 64-bit sum a stage after the low half, so synthesis of the whole design
+meets the clock. Release 1.2 added the two-dimensional OS and CMLD estimators
+to release 1.1, which added the clutter-map CFAR to release 1.0.
+
 Every feature of the interface specification is built and runs at the top
 level, and CI runs lint, elaboration, the tests, coverage, the proofs and the
 whole planted-fault table. Of the release checks of `make pnr`, every unit is
 routed with no DRC violation and no negative slack at the slow and fast
-corners, each routed netlist is proved equal to its RTL, and the synthesized
-netlist passes a top-level case from unknown state. The synthesis of the whole
-design misses the clock by 13.0 ps on its timed netlist at one path of the
-clutter update, which is listed with the other known issues below. No known
-issue corrupts data or hangs the block.
+corners, each routed netlist is proved equal to its RTL, the synthesis of the
+whole design meets the clock, and the synthesized netlist passes a top-level
+case from unknown state. No known issue corrupts data or hangs the block.
 
 ## Layout
 
@@ -134,19 +138,18 @@ random read-data stalls.
 | Clutter test false-alarm rate over 2x10^7 steady-state cell-frames, design 1e-4, noise mean 2^10 | `make targets` | s = 3: +2.0%, s = 5: +2.7% of Nitzberg's product | within 10% |
 | Clutter test detection probability, Swerling 1, 5 to 20 dB, s = 3 and 5 | `make targets` | largest difference 0.0034 | within 0.02 of the product at T/(1+S) |
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
-| Top-level cases | `make test` | 105 cases and 18 random seeds (210 random jobs, 44 of them with OS2D or CMLD2D), each from unknown and from random start state, all pass (575,952 checks in the simulator) | all pass |
-| Largest window with four looks at R = 512 (OS2D 2-of-4, CMLD2D pooled) | `make release-dir_wide_os2d_full` | pass; generation 23 s, simulation 154 s | pass |
-| Constrained-random regression | `make random-long` | release 1.2: 42 of seeds 1001 to 1100 had run when this table was written, all pass, and the other 58 were not run; release 1.1: 100 of 100 pass | all pass |
-| Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,633 checks, 7.96 samples a cycle; generation 31 s, simulation 465 s on a busy machine | pass |
-| Line and branch coverage of `rtl/` | `make coverage` | lines 99.9% (2,760 of 2,762), branches 100% (932 of 932); every unit at least 99.3%, `anm_os` 100% of 233 lines and 80 branches; 189 of 189 cover points hit | 90% of each, every cover point hit |
-| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22`, `make mutant-equiv ID=M47` | 50 of 54 killed; of the 8 rows M47 to M54 drawn from the lines new or changed for the 2D estimators, 7 killed and M47 proved equivalent (with K = N the capped step is N either way); M22 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
-| Layout of every unit at 320 MHz | `make pnr`, `make pnr-unit` | 12 of 12 units routed, 0 DRC, 0 unrouted nets; worst setup +253.6 ps (`anm_ctl`, WC), worst hold +3.6 ps (`anm_axi_wr`, BC); 1,254 s for the layouts on 8 busy cores | every net routed, no DRC, no negative slack at WC and BC |
+| Top-level cases | `make test` | 108 cases and 18 random seeds (210 random jobs, 44 of them with OS2D or CMLD2D), each from unknown and from random start state, all pass (611,596 checks in the simulator) | all pass |
+| Largest window with four looks at R = 512 (OS2D 2-of-4, CMLD2D pooled) | `make release-dir_wide_os2d_full` | pass; generation 17 s, simulation 247 s on one thread | pass |
+| Constrained-random regression | `make random-long` | 100 of 100 seeds (1001 to 1100) pass on this revision, 43 min on four cores | all pass |
+| Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,633 checks, 7.96 samples a cycle; 572 s with generation, on one thread of a busy machine | pass |
+| Line and branch coverage of `rtl/` | `make coverage` | lines 100% (2,760 of 2,760), branches 100% (932 of 932), and 100% of lines and branches in every unit: regs 290/158, ctl 272/116, axi_rd 135/64, axi_wr 150/50, integ 108/50, rowbuf 190/64, winsum 223/90, os 233/80, decide 266/36, peak 395/20, gather 149/70, cmap 306/100, shared 43/34 (lines/branches), with 32 lines and 4 branches excluded for the reasons in `dv/coverage/exclusions.txt`; 194 of 194 cover points hit | 90% of each, every cover point hit |
+| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22`, `make mutant-equiv ID=M47` | 51 of 55 killed; M55, drawn from the changed clutter update sum, killed; M22 and M47 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
+| Layout of every unit at 320 MHz | `make pnr`, `make pnr-unit` | 12 of 12 units routed, 0 DRC, 0 unrouted nets; worst setup +253.6 ps (`anm_ctl`, WC), worst hold +5.3 ps (`anm_cmap`, BC); `anm_cmap` and `anm_axi_wr` laid out again with `make pnr-unit` for this revision, the others in the `make pnr` of release 1.2 on the same RTL | every net routed, no DRC, no negative slack at WC and BC |
 | Layout of `anm_os` at full size (`MAX_TR=32`) | `make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` | 438,711 cells, 0 DRC, 0 unrouted nets, WC setup +593.5 ps, BC hold +6.6 ps, proved equal | as above |
 | Equivalence of each routed netlist with its RTL | `make pnr`, `make pnr-unit` | 12 of 12 proved | proved |
-| Whole design at the slow corner against 3,125 ps (778,248 cells, 210,098 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack -13.0 ps on the timed netlist (clutter update, look 0; a known issue), +5 ps on the layout estimate; every `anm_os` endpoint has more than +106 ps | no negative slack |
-| Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (445 checks), every control output known in and after reset, 38 s | pass |
-| CI from a clean clone with an empty HOME | `.ci/run` (`make ci`) pinned to six cores with `taskset` | 48 min 54 s wall: lint 44 s, elab 1 s, test 2,000 s, coverage 5 s, formal 262 s, mutants-ci 613 s (which failed only on M47, proved equivalent after it) | about 30 minutes on two cores |
-| CI on two cores | `.ci/run` pinned to two cores with `taskset` | not finished: after 70 minutes its test step had run 113 of 123 top-level runs in the simulator and 62 of 123 under Verilator (release 1.1: 63 min 19 s for all of CI) | about 30 minutes |
+| Whole design at the slow corner against 3,125 ps (777,560 cells, 209,987 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +55.3 ps on the timed netlist (`anm_winsum` arm sums), +5 ps on the layout estimate. Release 1.2 missed by 13.0 ps at the 64-bit sum of the clutter update, which synthesis had built as one ripple chain; the sum now takes its high half a stage after the low half, within the same three update stages | no negative slack |
+| Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (445 checks), every control output known in and after reset, 54 s | pass |
+| CI from a clean clone with an empty HOME, on two cores | `.ci/run` (`make ci`) pinned to two cores with `taskset`, other jobs on the machine's other cores | 106 min 14 s wall, every step passes: lint 45 s, elab 1 s, test 4,868 s, coverage 6 s, formal 375 s, mutants-ci 1,069 s | about 30 minutes on two cores |
 
 At 7.09 samples a cycle the default two-look frame of 50.3 million samples
 takes 7.1 million cycles, 22 ms at 320 MHz, against the 30 ms budget.
@@ -166,19 +169,23 @@ equal to its RTL.
 | `anm_os` | `MAX_TR=4` | 206,175 | 0 | 28,293 | +724.0 | +32.5 | +1786.7 | +8.6 |
 | `anm_winsum` | full | 151,655 | 0 | 20,976 | +630.8 | +26.5 | +1888.4 | +5.4 |
 | `anm_decide` | full | 100,215 | 1 | 17,984 | +460.9 | +17.0 | +1457.2 | +8.4 |
-| `anm_cmap` | full | 49,304 | 32 | 14,380 | +685.3 | +26.8 | +1695.1 | +4.4 |
+| `anm_cmap` | full | 48,978 | 32 | 14,330 | +742.7 | +16.9 | +1709.3 | +5.3 |
 | `anm_rowbuf` | full | 48,464 | 24 | 73,970 | +1457.9 | +33.0 | +1625.1 | +13.4 |
 | `anm_regs` | full | 33,442 | 2 | 11,602 | +826.2 | +26.2 | +1343.3 | +10.5 |
 | `anm_peak` | full | 31,216 | 0 | 4,377 | +960.3 | +33.3 | +1752.7 | +8.0 |
-| `anm_axi_wr` | full | 24,487 | 13 | 6,444 | +1438.3 | +20.9 | +1711.3 | +3.6 |
+| `anm_axi_wr` | full | 24,938 | 13 | 6,476 | +1395.4 | +25.6 | +1720.3 | +10.5 |
 | `anm_axi_rd` | full | 23,397 | 4 | 11,959 | +1387.3 | +23.0 | +1661.6 | +6.3 |
 | `anm_gather` | full | 11,106 | 4 | 2,737 | +700.3 | +23.5 | +1696.0 | +9.9 |
 | `anm_integ` | full | 10,431 | 0 | 1,361 | +697.4 | +30.5 | +1733.1 | +11.1 |
 | `anm_ctl` | full | 4,821 | 0 | 590 | +253.6 | +28.3 | +1356.6 | +8.4 |
 
-Hold is repaired to a margin of 10 ps, but after detailed routing four units
-keep less than that at the fast corner (`anm_axi_wr` +3.6 ps, `anm_cmap`
-+4.4 ps, `anm_winsum` +5.4 ps, `anm_axi_rd` +6.3 ps); none is negative.
+Hold is repaired to a margin of 10 ps, but after detailed routing eight units
+keep less than that at the fast corner (`anm_cmap` +5.3 ps, `anm_winsum`
++5.4 ps, `anm_axi_rd` +6.3 ps, `anm_peak` +8.0 ps, `anm_ctl` and `anm_decide`
++8.4 ps, `anm_os` +8.6 ps, `anm_gather` +9.9 ps); none is negative.
+`anm_cmap` and `anm_axi_wr` were laid out again for this revision, because
+their RTL changed; the other rows come from the layouts of release 1.2, whose
+RTL is unchanged.
 `anm_ctl` is laid out at 20% utilization, because it takes the whole job word
 and its pins do not fit around a smaller core.
 
@@ -199,18 +206,19 @@ as units of their own. No layout of the whole top was run.
 | Issue | Reason |
 |---|---|
 | Layout is unit by unit, with no layout of the whole top, and `anm_os` is laid out at `MAX_TR=4` in `make pnr` | The top is about 778,000 cells. The wires between units are covered only by the port budgets of the SDC (20% of the cycle on each side). `anm_os` was laid out once at full size with this release's RTL |
-| The 2D estimators make `anm_os` 2.6 times larger (393,203 cells at full size in unit synthesis against 152,144) and the whole design 43% larger (778,248 cells against 543,914 in `make synth`) | The 17-lane pick of range ranks k'-16 to k' from 73 window slots is the largest part, about 25,000 cells a look. The arm rotation and the four sorting networks run every cycle, with no gating on a valid step |
+| The 2D estimators make `anm_os` 2.6 times larger (393,203 cells at full size in unit synthesis against 152,144) and the whole design 43% larger (777,560 cells against 543,914 in `make synth`) | The 17-lane pick of range ranks k'-16 to k' from 73 window slots is the largest part, about 25,000 cells a look. The arm rotation and the four sorting networks run every cycle, with no gating on a valid step |
 | The split select is proved at four Doppler words with the arm rotation left out; its 17 positions at full size are checked in simulation only | The os unit testbench compares every cell against a sorted union, the os checker bounds Z and the CMLD2D sum on every cell of every run, and every split position is a cover point |
 | Four looks at R = 512 with the largest window run only in the release case `dir_wide_os2d_full` (`make release-dir_wide_os2d_full`), not in CI | That case takes about 2.3 million cycles. In CI `dir_wide_os2d` runs OS2D on one look at R = 512 and CMLD2D on four pooled looks at R = 73, and `est2d_looks_fusion` runs every look count under both fusions at small windows |
 | In `est2d_thesis` the OS and CMLD jobs keep N = 16 with Tr = 8, while the 2D jobs have Tr = 4 and Td = 4 | OS and CMLD refuse K = 12 with Tr = 4, because their K is limited to 2*Tr |
-| The whole design misses the clock by 13.0 ps on the timed netlist of `make synth` (778,248 cells, 210,098 um^2), at the 64-bit sum of look 0 in the clutter update, whose RTL is unchanged since release 1.1; the layout estimate of the same run meets it by 5 ps | Two attempts: the first full synthesis of this release missed by 134.3 ps at the WCA weight registers of `anm_decide`, which drove every look's multipliers; with a kept weight copy per look the same design met the clock by 32.6 ps, and the change of the ID constant alone then moved the worst path to the clutter update and the figure to -13.0 ps. A synthesis that keeps the units as modules missed by 48.6 ps in `anm_winsum`. Each unit's own layout meets setup at WC by at least 253 ps |
-| Hold at the fast corner after routing is below the 10 ps repair margin in four units (`anm_axi_wr` +3.6 ps, `anm_cmap` +4.4 ps, `anm_winsum` +5.4 ps, `anm_axi_rd` +6.3 ps) and in the full-size `anm_os` (+6.6 ps) | None is negative; detailed routing moves the repaired paths after the repair |
+| Hold at the fast corner after routing is below the 10 ps repair margin in eight units (lowest `anm_cmap` +5.3 ps and `anm_winsum` +5.4 ps, see the layout table) and in the full-size `anm_os` (+6.6 ps) | None is negative; detailed routing moves the repaired paths after the repair |
 | The read-master proof is unbounded at 4 and at 8 outstanding bursts, not at the shipped 16, and the proof at 8 (`make formal-axi_rd-wide`) now takes 537 s of its 900 s limit | At 16 the induction step did not finish within 45 minutes; the cover reaches 16 outstanding with all three clients delivering, and the bound checker runs at 16 in every simulation |
 | The DONE bound of the sequencer is proved against fixed response times (C = 2, A = 4, E = 4 and a drain of 4 cycles) | Other response times, clutter traffic included, are checked against the same formula by the sequencer's checker in simulation only |
 | The row-buffer proof tracks slot ownership, not the data in the slots | Data through the row buffer is checked by the top-level cases |
-| Three rows of the specification's table of requests that meet are not hit at their exact cycle: PUSH to a full queue in the cycle the head job starts, ABORT during the config check, and watchdog expiry in the cycle the frame completes | The cycle is not visible at the ports, so the cases cover the cycles around it |
 | In the random regression the read latency is fixed within a job and changes only between steps, and the CI jobs write about 1.7 records each; clutter Detect jobs in the CI seeds give few records | The memory model sets latency per case; the long regression writes more records a job, every clutter word of every job is compared, and the directed `cm_*` cases check Detect decisions |
 | The clutter checker proves that `cm_room` never rises early, not that it rises as soon as it could | A late `cm_room` only slows the scan; the Detect throughput case measures the rate |
-| `anm_axi_wr` has no testbench of its own, so its clutter source is checked by its bound checker and the top-level cases only | The clutter write path is compared word by word in every `cm_*` case, with backpressure and errors |
-| CI takes well over an hour when pinned to two cores, against the aim of about 30 minutes (49 minutes on six cores) | The top-level cases run twice, in the simulator from unknown state and under Verilator with coverage, and the Verilator runs take about half again as long as the simulator's on six cores (1,914 s against 1,235 s); the eight new cases add about 0.85 million cycles to each. Release 1.1 took 63 minutes pinned to two cores. On the eight cores of the machines at hand CI runs each step with eight jobs |
+| CI takes 106 minutes pinned to two cores, against the aim of about 30 minutes | Every top-level case runs twice, in the simulator from unknown state and under Verilator from a random start state with coverage. On two cores the simulator runs took 5,011 s of CPU time and the Verilator runs 3,167 s, the proofs 699 s and the planted faults 1,984 s. Profiling puts about half of the Verilator time in the RTL of `anm_os` and about 12% in the bound checkers. Two attempts: release 1.1 generated each case once, cached the simulator's compile, merged the second run into the Verilator coverage run and stopped each planted fault at its first kill; this revision builds the Verilator models at -O1 (the top-level build went from 1,303 s to 157 s) and runs each simulation on one thread, which changed the CPU time little |
 | The gate-level run is zero-delay and samples the outputs once a cycle | Timing is left to the layout's static analysis |
+| The case generator treats a clutter map buffer as known in full once a job that ends DONE has written it, and takes an interrupted job as having written all of its output map | A later job that reads a partly written map would be compared against wrong expected words and fail. The error, abort and reset cases give each interrupted job a map of its own, so none reads such a map |
+| The case step that reads a result does not clear `IRQ_STATUS`, so a later wait for the interrupt in the same case returns at once if a JOB_END is still set | A check that then runs early fails rather than passes. The clutter error, abort and reset cases clear `IRQ_STATUS` after each DONE job |
+| `err_meet_watchdog_end` places 17 watchdog budgets around the length of its job as this design runs it | If the job length moved by more than 8 cycles the exact-cycle cover point would be missed and `make coverage` would fail, so the drift cannot pass unseen |
+| In the write master's unit testbench the sources drop their valid when unwinding begins, and gather requests are 24 or 1 beats | A source that keeps valid up during an unwind is checked by the top-level error cases only |
