@@ -37,7 +37,8 @@ SMALL_PARAMS := -GMAX_RANGE=64 -GMAX_DOPPLER=16
 .PHONY: help
 help:
 	@echo "make lint      Verilator -Wall and slang on the shipped builds"
-	@echo "make test      unit, model and top-level tests"
+	@echo "make test      unit, model and top-level tests, as CI runs them"
+	@echo "make test-full the same with every top-level case also in the simulator (release)"
 	@echo "make coverage  line, branch and cover-point figures of the test runs"
 	@echo "make elab      synthesis read of the whole design (latches, loops, drivers)"
 	@echo "make formal    SymbiYosys proofs"
@@ -76,18 +77,27 @@ elab:
 # summary line counts them
 
 # The top-level targets go first so that the long Verilator build of the
-# top-level testbench starts at once and overlaps the shorter targets
+# top-level testbench starts at once and overlaps the shorter targets.
+# make test-full also runs every top-level case in the simulator from X.
 TEST_TARGETS := $(TOP_TESTS) $(UNIT_TESTS) $(MODEL_TESTS)
+FULL_TEST_TARGETS := $(patsubst test-top,$(FULL_TOP_TESTS),$(TEST_TARGETS))
 
 # Generated cases and Verilator runs are file targets, so they are cleared
 # here to run again
-.PHONY: test
-test:
+define run_tests
 	@rm -rf $(RESULTS) $(TOP_CASES) $(VLT_TOP_RUNS) $(VLT_UNIT_RUNS)
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory -k top-generate || true
-	@$(MAKE) --no-print-directory -k $(addprefix $(RESULTS)/,$(addsuffix .status,$(TEST_TARGETS))) || true
-	@$(PYTHON) dv/scripts/summarize.py --targets $(RESULTS) $(TEST_TARGETS)
+	@$(MAKE) --no-print-directory -k $(addprefix $(RESULTS)/,$(addsuffix .status,$(1))) || true
+	@$(PYTHON) dv/scripts/summarize.py --targets $(RESULTS) $(1)
+endef
+
+.PHONY: test test-full
+test:
+	$(call run_tests,$(TEST_TARGETS))
+
+test-full:
+	$(call run_tests,$(FULL_TEST_TARGETS))
 
 $(RESULTS)/%.status:
 	@mkdir -p $(RESULTS)

@@ -1,7 +1,8 @@
 # Top-level cases: every case JSON gets its own target, so make -j runs them
-# side by side. Each case runs twice: in the simulator from unknown (X)
-# state, and under Verilator from a random start state with coverage on
-# (verilator.mk).
+# side by side. make test runs every case under Verilator from a random start
+# state with coverage on (verilator.mk), and in the simulator from unknown (X)
+# state only the cases listed in dv/tests/sim_ci.tsv. make test-full runs
+# every case in both.
 
 TOP_CASE_DIR := dv/tests/cases
 TOP_OUT := $(BUILD_DIR)/top
@@ -12,22 +13,42 @@ TOP_GEN := dv/model/gen_case.py
 TOP_CASES := $(BUILD_DIR)/top-cases
 MODEL_DEPS := $(wildcard dv/model/*.py)
 
-TOP_TESTS += test-top
+# Cases that CI also runs from X, each with its reason. sim_list.py refuses
+# the list unless it holds every reset, abort, watchdog, error and
+# requests-meet case and runs every estimator and clutter mode.
+SIM_CI_LIST := dv/tests/sim_ci.tsv
+SIM_CI_NAMES := $(shell $(PYTHON) dv/scripts/sim_list.py --list $(SIM_CI_LIST) --cases $(TOP_CASE_DIR) --names 2>/dev/null)
 
-.PHONY: test-top
+TOP_TESTS += test-top
+FULL_TOP_TESTS := test-top-all
+
+.PHONY: test-top test-top-all sim-list-check
+
+sim-list-check:
+	@$(PYTHON) dv/scripts/sim_list.py --list $(SIM_CI_LIST) --cases $(TOP_CASE_DIR)
 
 # Lists are expanded once every fragment has been read, so fragments may add
 # case names after this one
-test-top: $$(addprefix top-,$$(TOP_CASE_NAMES))
+test-top: sim-list-check $$(addprefix top-,$$(SIM_CI_NAMES))
+	@$(PYTHON) dv/scripts/summarize.py --runs $(TOP_OUT) $(SIM_CI_NAMES)
+
+test-top-all: $$(addprefix top-,$$(TOP_CASE_NAMES))
 	@$(PYTHON) dv/scripts/summarize.py --runs $(TOP_OUT) $(TOP_CASE_NAMES)
 
 # Each case is generated once for all of its runs; a generation failure is
-# recorded and fails every run of the case
+# recorded and fails every run of the case. With TOP_CASES_READY set, the
+# caller has generated the cases in TOP_CASES (the planted-fault runs share
+# those of the tree they copy), and a missing one fails its run.
+ifdef TOP_CASES_READY
+$(TOP_CASES)/%/generated:
+	@test -f $@ || { echo "case $* was not generated in $(TOP_CASES)"; exit 1; }
+else
 $(TOP_CASES)/%/generated: $(TOP_CASE_DIR)/%.json $(MODEL_DEPS)
 	@rm -rf $(@D)
 	@mkdir -p $(@D)/case
 	@if $(PYTHON) $(TOP_GEN) $< $(@D)/case > $(@D)/gen.log 2>&1; \
 	  then echo pass > $@; else echo fail > $@; fi
+endif
 
 .PRECIOUS: $(TOP_CASES)/%/generated
 
@@ -42,8 +63,10 @@ define top_case
 	@rm -rf $(2)
 	@mkdir -p $(2)
 	@cp $(TOP_CASES)/$(1)/gen.log $(2)/gen.log
-	@if grep -qx pass $(TOP_CASES)/$(1)/generated && $(3) > $(2)/sim.log 2>&1; \
-	  then echo pass > $(2)/result; else echo fail > $(2)/result; fi
+	@start=$$(date +%s); \
+	if grep -qx pass $(TOP_CASES)/$(1)/generated && $(3) > $(2)/sim.log 2>&1; \
+	  then echo pass > $(2)/result; else echo fail > $(2)/result; fi; \
+	echo $$(($$(date +%s) - start)) > $(2)/seconds
 	@echo "top $(notdir $(2)): $$(cat $(2)/result)"
 endef
 

@@ -30,10 +30,12 @@ $(RANDOM_JSON)/rnd_%.json: dv/model/gen_random.py $(MODEL_DEPS)
 	$(PYTHON) dv/model/gen_random.py $(call random_seed,rnd_$*) --profile $(call random_profile,rnd_$*) -o $@
 
 # The shorter stem makes make take this rule ahead of the one for case files
+ifndef TOP_CASES_READY
 $(TOP_CASES)/rnd_%/generated: $(RANDOM_JSON)/rnd_%.json $(MODEL_DEPS)
 	@rm -rf $(@D)
 	@mkdir -p $(@D)/case
 	@if $(PYTHON) $(TOP_GEN) $< $(@D)/case > $(@D)/gen.log 2>&1; \
 	  then echo pass > $@; else echo fail > $@; fi
+endif
 
 .PRECIOUS: $(RANDOM_JSON)/rnd_%.json $(TOP_CASES)/rnd_%/generated
