@@ -9,7 +9,8 @@ this script, as does a survivor that is not waived in the table.
 A row's top-level cases run one at a time and stop at the first failure.
 order.tsv names, for each row, the cases that killed it when every case was
 run (--measure writes it); they run first, and the rest follow in the
-order of the row's test.
+order of the row's test. A planted fault changes only RTL, so the cases are
+generated once in this tree and every copy runs them from there.
 """
 
 import argparse
@@ -73,7 +74,7 @@ def run_row(row, files, work: Path, limit: int, first):
         with open(log_path, "w") as log_file:
             test = subprocess.run(
                 ["make", "--no-print-directory", row["test"],
-                 f"MUTANT_FIRST={first.get(row['id'], '')}"],
+                 f"MUTANT_FIRST={first.get(row['id'], '')}", *shared_cases()],
                 cwd=root,
                 stdout=log_file,
                 stderr=subprocess.STDOUT,
@@ -104,6 +105,28 @@ def trim_log(path: Path, keep_head: int = 1 << 21, keep_tail: int = 1 << 16):
     return head.decode(errors="replace"), tail.decode(errors="replace")
 
 
+CASES = Path("build/top-cases").resolve()
+
+
+def shared_cases():
+    """Make arguments that point a copy at the cases generated here."""
+    return [f"TOP_CASES={CASES}", "TOP_CASES_READY=1"]
+
+
+def generate_cases(names, jobs: int) -> bool:
+    """Generate the named top-level cases in this tree; False on a failure."""
+    if not names:
+        return True
+    stamps = [str(CASES / name / "generated") for name in sorted(names)]
+    made = subprocess.run(["make", "--no-print-directory", f"-j{jobs}", *stamps])
+    if made.returncode != 0:
+        return False
+    failed = [stamp for stamp in stamps if Path(stamp).read_text().strip() != "pass"]
+    for stamp in failed:
+        print(f"case generation failed: {stamp}")
+    return not failed
+
+
 def build_error(root: Path) -> str:
     """First error of a full-design elaboration of the mutated copy, or ''."""
     models = (root / "dv/models/models.f").read_text().split()
@@ -126,8 +149,8 @@ def measure_row(row, files, work: Path, cases):
     if row["test"] in cases:
         for name in cases[row["test"]]:
             start = time.monotonic()
-            subprocess.run(["make", "--no-print-directory", f"top-{name}"], cwd=root,
-                           capture_output=True, text=True)
+            subprocess.run(["make", "--no-print-directory", f"top-{name}", *shared_cases()],
+                           cwd=root, capture_output=True, text=True)
             took = time.monotonic() - start
             result = root / "build" / "top" / name / "result"
             if not result.exists() or result.read_text().strip() != "pass":
@@ -186,8 +209,13 @@ def main() -> int:
     work = Path(args.work)
     work.mkdir(parents=True, exist_ok=True)
 
+    cases = row_cases()
+    needed = {name for row in rows for name in cases.get(row["test"], [])}
+    if not generate_cases(needed, args.jobs):
+        print("0 passed, 1 failed")
+        return 1
+
     if args.measure:
-        cases = row_cases()
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             found = dict(pool.map(lambda row: measure_row(row, files, work, cases), rows))
         order = read_order()
