@@ -5,10 +5,12 @@ SYNTH ?= gatesyn
 
 # Runs of one build share its compiled image through this folder; the
 # simulator checks the sources on every run, so a changed file is never
-# taken from it. make already runs one case a core, so each run simulates
-# on one thread rather than compete with the other runs for cores.
+# taken from it. make already runs one case a core, so each run builds and
+# simulates on one thread rather than compete with the other runs for cores.
+# A poppy build on its default thread count took twice the CPU time of one
+# on a single thread.
 SIM_CACHE ?= $(BUILD_DIR)/sim-cache
-SIM_OPTIONS ?= --cache $(SIM_CACHE) --threads 1
+SIM_OPTIONS ?= --cache $(SIM_CACHE) --threads 1 --build-threads 1
 
 # $(call sim_run,FILELIST,TOP,SEED,PLUSARGS)
 sim_run = $(SIM) sim $(SIM_OPTIONS) -f $(1) --top $(2) --seed $(3) $(4)
