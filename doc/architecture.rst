@@ -620,7 +620,11 @@ simulator checks it at full size.
 The times were taken with the proofs pinned to two cores of a machine that was
 busy with other work, so they are upper figures. ``make formal`` runs the
 proofs side by side and took 262 s in all on six cores of a busy machine
-(the release 1.1 set took 274 s on two cores). The wide read-master
+(the release 1.1 set took 274 s on two cores). It starts formal-winsum
+first, as its PDR run is the longest single process, and every proof shares
+make's job slots, so the rest fill the second core around it: pinned to two
+cores of a busy machine the set took 342 s wall and 669 s of CPU time,
+against 371 s and 719 s when formal-winsum came last. The wide read-master
 proof is kept out of ``make formal`` for its run time. At the shipped limit of
 16 bursts the induction step of the read-master proof did not finish within 45
 minutes, although its cover reaches 16 bursts outstanding with all clients

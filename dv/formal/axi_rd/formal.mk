@@ -6,13 +6,13 @@ FORMAL_JOBS += formal-axi_rd
 
 AXI_RD_FORMAL_DIR := $(BUILD_DIR)/formal/axi_rd
 
-# sby exits non-zero on a failed, undecided or timed-out proof and on a cover
-# not reached
+# sby exits non-zero unless every task ends as expected. The two tasks run in
+# one sby call, and the + lets them share make's job slots, so the reach run
+# overlaps the induction step of the proof.
 .PHONY: formal-axi_rd
 formal-axi_rd:
 	@mkdir -p $(AXI_RD_FORMAL_DIR)
-	TMPDIR=/tmp sby -f -d $(AXI_RD_FORMAL_DIR)/prove dv/formal/axi_rd/anm_axi_rd.sby prove
-	TMPDIR=/tmp sby -f -d $(AXI_RD_FORMAL_DIR)/reach dv/formal/axi_rd/anm_axi_rd.sby reach
+	+TMPDIR=/tmp sby -f --prefix $(AXI_RD_FORMAL_DIR)/axi_rd dv/formal/axi_rd/anm_axi_rd.sby prove reach
 
 # The same proof at eight outstanding bursts, about ten minutes, kept out
 # of the default proof list

@@ -5,8 +5,9 @@ FORMAL_JOBS += formal-ctl
 CTL_FORMAL_DIR := $(BUILD_DIR)/formal/ctl
 
 # sby exits non-zero unless every task ends as expected. The + lets its tasks
-# share make's job slots.
+# share make's job slots. The DONE bound, the longest task, is listed first so
+# that it starts first.
 .PHONY: formal-ctl
 formal-ctl:
 	@mkdir -p $(CTL_FORMAL_DIR)
-	+TMPDIR=/tmp sby -f --prefix $(CTL_FORMAL_DIR)/ctl dv/formal/ctl/ctl.sby prove prove_size bound_done reach_done reach_config reach_timeout reach_abort reach_bus reach_cm_config reach_two_d
+	+TMPDIR=/tmp sby -f --prefix $(CTL_FORMAL_DIR)/ctl dv/formal/ctl/ctl.sby bound_done prove_size prove reach_done reach_config reach_timeout reach_abort reach_bus reach_cm_config reach_two_d

@@ -1,6 +1,9 @@
 # Running sums of one look against the recomputed window, unbounded (PDR), and a reach run
 
-FORMAL_JOBS += formal-winsum
+# Put first in the proof list, whatever the order the fragments are read in:
+# its PDR run is the longest single process of make formal, so it starts at
+# once and the other proofs fill the second core around it
+FORMAL_JOBS := formal-winsum $(FORMAL_JOBS)
 
 WINSUM_FORMAL_DIR := $(BUILD_DIR)/formal/winsum
 
