@@ -21,6 +21,7 @@ MACRO_MODELS := $(shell cat $(MODELS_F))
 
 # Fragments add their targets to these lists
 UNIT_TESTS :=
+FULL_UNIT_TESTS :=
 TOP_TESTS :=
 FORMAL_JOBS :=
 MODEL_TESTS :=
@@ -78,9 +79,10 @@ elab:
 
 # The top-level targets go first so that the long Verilator build of the
 # top-level testbench starts at once and overlaps the shorter targets.
-# make test-full also runs every top-level case in the simulator from X.
+# make test-full also runs every top-level case in the simulator from X and
+# every unit testbench under Verilator.
 TEST_TARGETS := $(TOP_TESTS) $(UNIT_TESTS) $(MODEL_TESTS)
-FULL_TEST_TARGETS := $(patsubst test-top,$(FULL_TOP_TESTS),$(TEST_TARGETS))
+FULL_TEST_TARGETS := $(patsubst test-top,$(FULL_TOP_TESTS),$(TEST_TARGETS)) $(FULL_UNIT_TESTS)
 
 # Generated cases and Verilator runs are file targets, so they are cleared
 # here to run again
@@ -106,8 +108,8 @@ $(RESULTS)/%.status:
 	if ( time $(MAKE) --no-print-directory $* > $(RESULTS)/$*.log 2>&1 ) 2> $(RESULTS)/$*.time; \
 	then echo pass > $@; else echo fail > $@; fi
 
-# Coverage of the Verilator runs of make test, which it runs where they are
-# missing or out of date
+# Coverage of the top-level Verilator runs of make test, which it runs where
+# they are missing or out of date
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_TARGET ?= 90

@@ -1,16 +1,22 @@
 # Verilator builds with assertions, line and branch coverage and the cover
 # points: one build of the top-level testbench runs every case from a random
-# start state, and each unit testbench gets a build of its own. The runs are
-# file targets, so make coverage reuses what make test has run.
+# start state, and each unit testbench gets a build of its own (make
+# test-full). The runs are file targets, so make coverage reuses what make
+# test has run.
 
+# Functions are split at 500 statements because the compiler's time grows
+# faster than the size of a function: the os unit then built in 255 s of CPU
+# time against 354 s, and ran as fast.
 VLT_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
-  --x-assign unique --x-initial unique --coverage-line --coverage-user
+  --x-assign unique --x-initial unique --coverage-line --coverage-user \
+  --output-split-cfuncs 500
 VLT_RUN_FLAGS := +verilator+rand+reset+2
 VLT_BUILD_JOBS ?= 2
 # The top-level model is about 50 MB of C++. At -O1 it builds in a fraction
 # of the time of the default -Os and runs as fast, and -O2 took twice as long
-# to build and ran no faster.
-VLT_TOP_OPT ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+# to build and ran no faster. The code that runs once (OPT_SLOW) is left
+# unoptimized.
+VLT_TOP_OPT ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 # Most unit runs take seconds, so their builds skip C++ optimization. The os
 # unit runs for minutes at -O0, so its per-cycle code is built at -O1.
 VLT_UNIT_OPT ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
@@ -49,7 +55,13 @@ $(VLT_TOP_RUNS)/%/result: $(VLT_TOP_BIN) $(TOP_CASES)/%/generated
 	  +verilator+seed+$(TOP_SEED) $(VLT_RUN_FLAGS) \
 	  +verilator+coverage+file+$(VLT_TOP_RUNS)/$*/coverage.dat)
 
-test-top-random: $$(addprefix $(VLT_TOP_RUNS)/,$$(addsuffix /result,$$(TOP_CASE_NAMES)))
+# The longest cases start first, so that none of them is left running alone
+# at the end while the other core idles
+VLT_LONG_CASES := dir_wide_% cm_throughput_detect cm_frames_separate rnd_ci_8 throughput_% \
+  cm_err_writes cm_err_reads cm_cross_4k
+vlt_case_order = $(filter $(VLT_LONG_CASES),$(1)) $(filter-out $(VLT_LONG_CASES),$(1))
+
+test-top-random: $$(addprefix $(VLT_TOP_RUNS)/,$$(addsuffix /result,$$(call vlt_case_order,$$(TOP_CASE_NAMES))))
 	@$(PYTHON) dv/scripts/summarize.py --runs $(VLT_TOP_RUNS) $(TOP_CASE_NAMES)
 
 # Units: each unit.mk adds its name to VLT_UNITS, with its file list at
@@ -77,5 +89,7 @@ test-%-verilator: $(VLT_UNIT_RUNS)/%/result
 # Pattern-rule files would otherwise be removed as intermediate
 .PRECIOUS: $(VLT_UNIT_DIR)/%/Vtb $(VLT_UNIT_RUNS)/%/result $(VLT_TOP_RUNS)/%/result
 
-# The runs behind the coverage figures
-COVERAGE_RUNS = $(addprefix $(VLT_TOP_RUNS)/,$(TOP_CASE_NAMES)) $(addprefix $(VLT_UNIT_RUNS)/,$(VLT_UNITS))
+# The runs behind the coverage figures. The top-level cases alone reach every
+# line, branch and cover point of the RTL, so the unit builds are left to make
+# test-full.
+COVERAGE_RUNS = $(addprefix $(VLT_TOP_RUNS)/,$(TOP_CASE_NAMES))

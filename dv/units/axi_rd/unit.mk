@@ -1,7 +1,9 @@
 # AXI read master unit testbench, in the simulator from reset and from a random
-# start state, and under Verilator from a random start state
+# start state, and in make test-full also under Verilator from a random start
+# state
 
-UNIT_TESTS += test-axi_rd test-axi_rd-verilator
+UNIT_TESTS += test-axi_rd
+FULL_UNIT_TESTS += test-axi_rd-verilator
 VLT_UNITS += axi_rd
 
 .PHONY: test-axi_rd

@@ -1,7 +1,9 @@
 # AXI write master unit testbench, in the simulator from reset and from a
-# random start state, and under Verilator from a random start state
+# random start state, and in make test-full also under Verilator from a random
+# start state
 
-UNIT_TESTS += test-axi_wr test-axi_wr-verilator
+UNIT_TESTS += test-axi_wr
+FULL_UNIT_TESTS += test-axi_wr-verilator
 VLT_UNITS += axi_wr
 
 .PHONY: test-axi_wr

@@ -1,10 +1,12 @@
 # Clutter map unit test: every mode, in-place maps, stalls, a held write sink
-# and unwinds in mid-frame, in the simulator from reset and under Verilator
-# from a random start state
+# and unwinds in mid-frame, in the simulator from reset and from a random start
+# state, and in make test-full also under Verilator from a random start state
 
-UNIT_TESTS += test-cmap test-cmap-verilator
+UNIT_TESTS += test-cmap
+FULL_UNIT_TESTS += test-cmap-verilator
 VLT_UNITS += cmap
 
 .PHONY: test-cmap
 test-cmap:
 	$(call sim_run,dv/units/cmap/cmap.f,tb_anm_cmap,1,)
+	$(call sim_run_random,dv/units/cmap/cmap.f,tb_anm_cmap,2,,anm_cmap)

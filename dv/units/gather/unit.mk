@@ -1,9 +1,12 @@
 # Gather unit test: cap, overflow, ordering, late acknowledges and held
-# requests, in the simulator from reset and under Verilator from a random start state
+# requests, in the simulator from reset and from a random start state, and in
+# make test-full also under Verilator from a random start state
 
-UNIT_TESTS += test-gather test-gather-verilator
+UNIT_TESTS += test-gather
+FULL_UNIT_TESTS += test-gather-verilator
 VLT_UNITS += gather
 
 .PHONY: test-gather
 test-gather:
 	$(call sim_run,dv/units/gather/gather.f,tb_anm_gather,1,)
+	$(call sim_run_random,dv/units/gather/gather.f,tb_anm_gather,2,,anm_gather)

@@ -1,7 +1,8 @@
 # Sorted window unit test, in the simulator from reset and from a random start
-# state, and under Verilator from a random start state
+# state, and in make test-full also under Verilator from a random start state
 
-UNIT_TESTS += test-os test-os-verilator
+UNIT_TESTS += test-os
+FULL_UNIT_TESTS += test-os-verilator
 VLT_UNITS += os
 
 .PHONY: test-os

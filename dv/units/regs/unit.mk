@@ -1,8 +1,11 @@
-# Register file unit test, in the simulator from reset and under Verilator from a random start state
+# Register file unit test, in the simulator from reset and from a random start
+# state, and in make test-full also under Verilator from a random start state
 
-UNIT_TESTS += test-regs test-regs-verilator
+UNIT_TESTS += test-regs
+FULL_UNIT_TESTS += test-regs-verilator
 VLT_UNITS += regs
 
 .PHONY: test-regs
 test-regs:
 	$(call sim_run,dv/units/regs/regs.f,tb_anm_regs,1,)
+	$(call sim_run_random,dv/units/regs/regs.f,tb_anm_regs,2,,anm_regs)

@@ -1,8 +1,11 @@
-# Window sum unit test, in the simulator from reset and under Verilator from a random start state
+# Window sum unit test, in the simulator from reset and from a random start
+# state, and in make test-full also under Verilator from a random start state
 
-UNIT_TESTS += test-winsum test-winsum-verilator
+UNIT_TESTS += test-winsum
+FULL_UNIT_TESTS += test-winsum-verilator
 VLT_UNITS += winsum
 
 .PHONY: test-winsum
 test-winsum:
 	$(call sim_run,dv/units/winsum/winsum.f,tb_anm_winsum,1,)
+	$(call sim_run_random,dv/units/winsum/winsum.f,tb_anm_winsum,2,,anm_winsum)
