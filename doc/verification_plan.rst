@@ -42,28 +42,48 @@ one is accepted. The testbench takes the arrival of the running job's result
 from the rise of ``irq``, and every PUSH up to the next cycle, in which the
 head job can start at the earliest, must answer PSLVERR.
 
-``make test`` runs each case twice. The first run is in the simulator from
-unknown (X) state. The second is under Verilator from a random start state,
-with assertions, line and branch coverage and the cover points on. One
-Verilator build serves every case, so a case added to ``dv/tests/cases`` is
-picked up by both runs and by ``make coverage`` with no other change. Each
-unit testbench runs the same way: in the simulator as its own make target, and
-under a Verilator build of its own from a random start state.
+``make test``, which CI runs, runs every case and every CI random seed once
+under Verilator from a random start state, with assertions, line and branch
+coverage and the cover points on. One Verilator build serves every case, so a
+case added to ``dv/tests/cases`` is picked up by that run and by ``make
+coverage`` with no other change. The cases listed in ``dv/tests/sim_ci.tsv``,
+each with its reason, also run in the simulator from unknown (X) state. They
+are the cases where an unknown value is most likely to hide: every reset,
+abort, watchdog, error, config-error and requests-meet case, one case for each
+estimator and one that runs every clutter mode. The make step refuses the
+list if a case of those kinds is missing from it, or if its cases together
+leave out an estimator or a clutter mode. ``make test-full`` runs every case
+in both, and it is run before each release together with ``make
+random-long``. Each unit testbench runs in the simulator as its own make
+target, from reset and from a random start state, in both. ``make test-full``
+also runs it under a Verilator build of its own from a random start state.
+Those builds are left out of ``make test`` because the top-level cases alone
+reach every line, branch and cover point, so the unit runs add nothing to the
+coverage figures, and their builds took about 700 s of CPU time.
 
-===================  =====================================================
-Target               What it runs
-===================  =====================================================
-``make test``        Unit testbenches, model tests (among them the check of
-                     the C header ``sw/anm_cfar_regs.h`` against the
-                     specification, the model and the RTL defines) and
-                     target measurements, and every top-level case in both
-                     runs
-``make coverage``    Merges the coverage of the Verilator runs, applies
-                     ``dv/coverage/exclusions.txt`` and checks the figures
-                     and the cover points
-``make formal``      The proofs below
-``make mutants-ci``  Planted faults of ``dv/mutants/mutants.tsv``
-===================  =====================================================
+A reduced-size Verilator build (``MAX_RANGE=64``, ``MAX_DOPPLER=16``) was
+timed against the full one on three small cases and ran only 1 to 8% faster,
+because the per-cycle cost is in logic that does not shrink with the map
+size (the sorted window and the rank select of ``anm_os``). Every case
+therefore runs on the full-size build.
+
+=====================  =====================================================
+Target                 What it runs
+=====================  =====================================================
+``make test``          Unit testbenches, model tests (among them the check of
+                       the C header ``sw/anm_cfar_regs.h`` against the
+                       specification, the model and the RTL defines),
+                       target measurements, every top-level case under
+                       Verilator and the listed cases in the simulator
+``make test-full``     The same, with every top-level case also in the
+                       simulator from X and every unit testbench also under
+                       Verilator
+``make coverage``      Merges the coverage of the top-level Verilator runs,
+                       applies ``dv/coverage/exclusions.txt`` and checks the
+                       figures and the cover points
+``make formal``        The proofs below
+``make mutants-ci``    Planted faults of ``dv/mutants/mutants.tsv``
+=====================  =====================================================
 
 A test that fails for a known, written-down reason is listed in
 ``dv/tests/known_issues.tsv`` (a test name or make target, and the reason). The
@@ -465,8 +485,8 @@ err_exokay_cube but has no cover point of its own.
 Coverage
 ========
 
-``make coverage`` merges the coverage data of every Verilator run of the
-top-level cases and unit testbenches with ``verilator_coverage`` and writes
+``make coverage`` merges the coverage data of the Verilator runs of every
+top-level case with ``verilator_coverage`` and writes
 ``build/coverage/report.txt``. It reports lines and branches of each unit of
 ``rtl/`` and the total, and the count of every cover point. The checkers and
 the testbench are not counted. The target is 90% of lines and 90% of branches
