@@ -7,8 +7,8 @@ SYNTH ?= gatesyn
 # simulator checks the sources on every run, so a changed file is never
 # taken from it. make already runs one case a core, so each run builds and
 # simulates on one thread rather than compete with the other runs for cores.
-# A poppy build on its default thread count took twice the CPU time of one
-# on a single thread.
+# On a busy eight-core machine a build on poppy's default thread count took
+# twice the CPU time of one on a single thread.
 SIM_CACHE ?= $(BUILD_DIR)/sim-cache
 SIM_OPTIONS ?= --cache $(SIM_CACHE) --threads 1 --build-threads 1
 
