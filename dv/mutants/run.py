@@ -117,7 +117,7 @@ def generate_cases(names, jobs: int) -> bool:
     """Generate the named top-level cases in this tree; False on a failure."""
     if not names:
         return True
-    stamps = [str(CASES / name / "generated") for name in sorted(names)]
+    stamps = [f"build/top-cases/{name}/generated" for name in sorted(names)]
     made = subprocess.run(["make", "--no-print-directory", f"-j{jobs}", *stamps])
     if made.returncode != 0:
         return False
