@@ -539,3 +539,10 @@ M55        Lines changed by the two-stage clutter update sum
 
 A row that survives must be waived with its reason or proved equivalent by
 ``make mutant-equiv ID=...``, or ``make mutants-ci`` fails.
+
+A row's top-level cases run in the simulator from X, one at a time, and stop
+at the first failure. ``dv/mutants/order.tsv`` names the cases that killed each
+row when all of its cases were run (``make mutants-measure``), quickest first,
+and those run ahead of the rest of the row's list. The cases are generated
+once in the tree, and every copy runs them from there, because a planted
+fault changes only RTL.
