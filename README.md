@@ -69,6 +69,14 @@ its 64-bit sum a stage after the low half, so synthesis of the whole design
 meets the clock. Release 1.2 added the two-dimensional OS and CMLD estimators
 to release 1.1, which added the clutter-map CFAR to release 1.0.
 
+This revision changes only the test flow, to shorten CI. `make test` now
+runs every top-level case once, under Verilator from a random start state
+with coverage on, and runs the cases where an unknown value is most likely to
+hide (resets, aborts, watchdogs, bus and config errors, requests that meet,
+and one case for each estimator and clutter mode) also in the simulator from
+unknown state. `make test-full`, a release check, runs every case in both.
+The RTL is that of release 1.2.1.
+
 Every feature of the interface specification is built and runs at the top
 level, and CI runs lint, elaboration, the tests, coverage, the proofs and the
 whole planted-fault table. Of the release checks of `make pnr`, every unit is
@@ -93,8 +101,9 @@ case from unknown state. No known issue corrupts data or hangs the block.
 The machine needs the simulator, synthesis, the router and equivalence named in
 `tools/README.rst`, Verilator 5.052, slang, SymbiYosys with Yosys, and Python 3
 with the packages in `dv/model/requirements.txt`. The layout runs the stock
-OpenROAD-flow-scripts from `$FLOW_HOME`. `.ci/run` installs what CI needs and
-runs the test command:
+OpenROAD-flow-scripts from `$FLOW_HOME`. `.ci/run` installs what CI needs,
+with the Python packages in a virtual environment of its own under `build/`,
+and runs the test command:
 
 ```
 make -j"$(nproc)" ci MUTANT_JOBS="$(nproc)"
@@ -107,7 +116,8 @@ summarizes them.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds, and on the checkers |
 | `make elab` | Synthesis read of the whole design, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Unit testbenches, model tests, target measurements, and every top-level case and CI random seed twice: in the simulator from unknown state, and under Verilator from a random start state with coverage on |
+| `make test` | Unit testbenches in the simulator, model tests, target measurements, every top-level case and CI random seed once under Verilator from a random start state with coverage on, and the cases of `dv/tests/sim_ci.tsv` (resets, aborts, watchdogs, errors, config errors, requests that meet, one case for each estimator and one for every clutter mode) also in the simulator from unknown state |
+| `make test-full` | Release check: what `make test` runs, with every top-level case and CI random seed also in the simulator from unknown state, and every unit testbench also under Verilator |
 | `make coverage` | Line, branch and cover-point figures of the Verilator runs, against 90% and every cover point hit |
 | `make formal` | SymbiYosys proofs (sizes and times in `doc/architecture.rst`) |
 | `make mutants-ci`, `make mutants`, `make mutant-equiv ID=...` | Planted-fault runs of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), and the equivalence proof of a surviving row |
@@ -118,6 +128,27 @@ summarizes them.
 | `make random-long` | The long constrained-random regression, run before a release |
 | `make test-full-frame` | One frame at the full size of the shipped build, run before a release |
 | `make formal-axi_rd-wide` | The read-master proof at eight outstanding bursts |
+
+### Where the cases run
+
+Every top-level case runs under Verilator from a random start state in
+`make test`, with assertions and coverage on. The simulator run from unknown
+state is kept in CI for the cases where an unknown value is most likely to
+hide, which `dv/tests/sim_ci.tsv` lists with a reason each. The make step
+refuses that list if it leaves out a case of the kinds below, or if its cases
+together leave out an estimator or a clutter mode.
+
+| Cases | Verilator, random start (`make test`) | Simulator from unknown state (`make test`) | Both (`make test-full`) |
+|---|---|---|---|
+| Resets: `rst_*`, `err_reset_mid_traffic`, `cm_reset_traffic` | yes | yes | yes |
+| Aborts and watchdogs: `err_abort_*`, `err_watchdog_*`, `cm_abort_watchdog` | yes | yes | yes |
+| Bus errors: `err_cube_bursts`, `err_exokay*`, `err_map_writes`, `err_read_write_same_cycle`, `err_readback_bursts`, `err_record_writes`, `err_second_error`, `err_slverr_cube`, `err_snapshot_*`, `cm_err_*`, and `err_irq_timing` | yes | yes | yes |
+| Config errors: `cfg_*`, `ca_config_error`, `cm_config` | yes | yes | yes |
+| Requests that meet: `err_meet_*` | yes | yes | yes |
+| One case for each estimator: `ca_one_look` (CA), `est_go_so`, `est_wca`, `est_cc`, `est_os_cmld`, `est2d_missing_ranks` (OS2D, CMLD2D) | yes | yes | yes |
+| Every clutter mode: `cm_modes_shift` | yes | yes | yes |
+| The other 57 cases and the 18 CI random seeds | yes | no | yes |
+| Unit testbenches (`dv/units`) | no | yes, from reset and from a random start state | yes |
 
 ## Measured results
 
@@ -138,18 +169,19 @@ random read-data stalls.
 | Clutter test false-alarm rate over 2x10^7 steady-state cell-frames, design 1e-4, noise mean 2^10 | `make targets` | s = 3: +2.0%, s = 5: +2.7% of Nitzberg's product | within 10% |
 | Clutter test detection probability, Swerling 1, 5 to 20 dB, s = 3 and 5 | `make targets` | largest difference 0.0034 | within 0.02 of the product at T/(1+S) |
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
-| Top-level cases | `make test` | 108 cases and 18 random seeds (210 random jobs, 44 of them with OS2D or CMLD2D), each from unknown and from random start state, all pass (611,596 checks in the simulator) | all pass |
+| Top-level cases | `make test` | 108 cases and 18 random seeds (210 random jobs, 44 of them with OS2D or CMLD2D) under Verilator from a random start state, all pass (611,596 checks); the 51 cases of `dv/tests/sim_ci.tsv` also in the simulator from unknown state, all pass (146,570 checks) | all pass |
+| Every top-level case in both simulators, and every unit testbench under Verilator too | `make test-full` | 19 of 19 targets pass: all 126 top-level runs in the simulator from unknown state (611,596 checks, the same count as under Verilator) and under Verilator, and the seven unit testbenches in both; 37 min 50 s pinned to four cores | all pass |
 | Largest window with four looks at R = 512 (OS2D 2-of-4, CMLD2D pooled) | `make release-dir_wide_os2d_full` | pass; generation 17 s, simulation 247 s on one thread | pass |
-| Constrained-random regression | `make random-long` | 100 of 100 seeds (1001 to 1100) pass on this revision, 43 min on four cores | all pass |
+| Constrained-random regression | `make random-long` | 100 of 100 seeds (1001 to 1100) pass on the RTL of release 1.2.1, 43 min on four cores (not run again for this revision, which changes no RTL and no case) | all pass |
 | Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,633 checks, 7.96 samples a cycle; 572 s with generation, on one thread of a busy machine | pass |
-| Line and branch coverage of `rtl/` | `make coverage` | lines 100% (2,760 of 2,760), branches 100% (932 of 932), and 100% of lines and branches in every unit: regs 290/158, ctl 272/116, axi_rd 135/64, axi_wr 150/50, integ 108/50, rowbuf 190/64, winsum 223/90, os 233/80, decide 266/36, peak 395/20, gather 149/70, cmap 306/100, shared 43/34 (lines/branches), with 32 lines and 4 branches excluded for the reasons in `dv/coverage/exclusions.txt`; 194 of 194 cover points hit | 90% of each, every cover point hit |
+| Line and branch coverage of `rtl/`, from the top-level Verilator runs of `make test` alone | `make coverage` | lines 100% (2,760 of 2,760), branches 100% (932 of 932), and 100% of lines and branches in every unit: regs 290/158, ctl 272/116, axi_rd 135/64, axi_wr 150/50, integ 108/50, rowbuf 190/64, winsum 223/90, os 233/80, decide 266/36, peak 395/20, gather 149/70, cmap 306/100, shared 43/34 (lines/branches), with 32 lines and 4 branches excluded for the reasons in `dv/coverage/exclusions.txt`; 194 of 194 cover points hit | 90% of each, every cover point hit |
 | Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22`, `make mutant-equiv ID=M47` | 51 of 55 killed; M55, drawn from the changed clutter update sum, killed; M22 and M47 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
 | Layout of every unit at 320 MHz | `make pnr`, `make pnr-unit` | 12 of 12 units routed, 0 DRC, 0 unrouted nets; worst setup +253.6 ps (`anm_ctl`, WC), worst hold +5.3 ps (`anm_cmap`, BC); `anm_cmap` and `anm_axi_wr` laid out again with `make pnr-unit` for this revision, the others in the `make pnr` of release 1.2 on the same RTL | every net routed, no DRC, no negative slack at WC and BC |
 | Layout of `anm_os` at full size (`MAX_TR=32`) | `make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` | 438,711 cells, 0 DRC, 0 unrouted nets, WC setup +593.5 ps, BC hold +6.6 ps, proved equal | as above |
 | Equivalence of each routed netlist with its RTL | `make pnr`, `make pnr-unit` | 12 of 12 proved | proved |
 | Whole design at the slow corner against 3,125 ps (777,560 cells, 209,987 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +55.3 ps on the timed netlist (`anm_winsum` arm sums), +5 ps on the layout estimate. Release 1.2 missed by 13.0 ps at the 64-bit sum of the clutter update, which synthesis had built as one ripple chain; the sum now takes its high half a stage after the low half, within the same three update stages | no negative slack |
 | Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (445 checks), every control output known in and after reset, 54 s | pass |
-| CI from a clean clone with an empty HOME, on two cores | `.ci/run` (`make ci`) pinned to two cores with `taskset`, other jobs on the machine's other cores | 106 min 14 s wall, every step passes: lint 45 s, elab 1 s, test 4,868 s, coverage 6 s, formal 375 s, mutants-ci 1,069 s | about 30 minutes on two cores |
+| CI from a clean clone with an empty HOME, on two cores | `.ci/run` (`make ci`) pinned to two cores with `taskset`, `make test-full` running on four of the machine's other cores | 60 min 39 s wall, every step passes: lint 46 s, elab 2 s, test 2,157 s, coverage 6 s, formal 406 s, mutants-ci 984 s (release 1.2.1: 106 min 14 s) | within 45 minutes on two cores, and about 30 minutes as the aim |
 
 At 7.09 samples a cycle the default two-look frame of 50.3 million samples
 takes 7.1 million cycles, 22 ms at 320 MHz, against the 30 ms budget.
@@ -216,7 +248,7 @@ as units of their own. No layout of the whole top was run.
 | The row-buffer proof tracks slot ownership, not the data in the slots | Data through the row buffer is checked by the top-level cases |
 | In the random regression the read latency is fixed within a job and changes only between steps, and the CI jobs write about 1.7 records each; clutter Detect jobs in the CI seeds give few records | The memory model sets latency per case; the long regression writes more records a job, every clutter word of every job is compared, and the directed `cm_*` cases check Detect decisions |
 | The clutter checker proves that `cm_room` never rises early, not that it rises as soon as it could | A late `cm_room` only slows the scan; the Detect throughput case measures the rate |
-| CI takes 106 minutes pinned to two cores, against the aim of about 30 minutes | Every top-level case runs twice, in the simulator from unknown state and under Verilator from a random start state with coverage. On two cores the simulator runs took 5,011 s of CPU time and the Verilator runs 3,167 s, the proofs 699 s and the planted faults 1,984 s. Profiling puts about half of the Verilator time in the RTL of `anm_os` and about 12% in the bound checkers. Two attempts: release 1.1 generated each case once, cached the simulator's compile, merged the second run into the Verilator coverage run and stopped each planted fault at its first kill; this revision builds the Verilator models at -O1 (the top-level build went from 1,303 s to 157 s) and runs each simulation on one thread, which changed the CPU time little |
+| CI takes 61 minutes pinned to two cores, against the limit of 45 minutes and the aim of about 30 minutes | On two cores CI is bound by CPU time: both cores are busy for 98 to 99% of the test, proof and planted-fault steps. In the measured run the test step took 4,274 s of CPU time, about 2,800 s of it in the 126 top-level Verilator runs and about 730 s in the 51 simulator runs from unknown state; the proofs took 800 s and the planted faults 1,950 s, of which the two surviving rows M06 and M47 must run their whole case lists. Profiling puts about 45% of a Verilator run in `anm_os`, whose sorted windows, rank select and sorting networks are evaluated every cycle in every case, and about 11% in the bound checkers, spread thinly. Two attempts in this revision: first every top-level case ran once under Verilator and the simulator runs were cut to the listed cases (69 min on a busy machine); then the unit testbenches' Verilator builds moved to `make test-full`, the Verilator builds split their functions and leave run-once code unoptimized, the longest cases and proofs start first, and the planted-fault copies share one set of generated cases (61 min). Verilator options that were tried (loop unrolling, -O2, -O3, -Os) gained nothing measurable, and a reduced-size build (`MAX_RANGE=64`, `MAX_DOPPLER=16`) ran 1 to 8% faster, less than its own build would cost. Earlier attempts: release 1.1 generated each case once, cached the simulator's compile and stopped each planted fault at its first kill; release 1.2.1 built the Verilator models at -O1 |
 | The gate-level run is zero-delay and samples the outputs once a cycle | Timing is left to the layout's static analysis |
 | The case generator treats a clutter map buffer as known in full once a job that ends DONE has written it, and takes an interrupted job as having written all of its output map | A later job that reads a partly written map would be compared against wrong expected words and fail. The error, abort and reset cases give each interrupted job a map of its own, so none reads such a map |
 | The case step that reads a result does not clear `IRQ_STATUS`, so a later wait for the interrupt in the same case returns at once if a JOB_END is still set | A check that then runs early fails rather than passes. The clutter error, abort and reset cases clear `IRQ_STATUS` after each DONE job |
