@@ -178,7 +178,7 @@ Register map
 ======  =================  ======  ============  ==================================
 Offset  Name               Access  Reset         Description
 ======  =================  ======  ============  ==================================
-0x000   ID                 RO      0x414E4D03    Block identifier and version
+0x000   ID                 RO      0x414E4D04    Block identifier and version
 0x004   CTRL               WO      0             Queue actions, write one to act
 0x008   STATUS             RO      0             Job, queue and table state
 0x00C   IRQ_EN             RW      0             Interrupt enables
@@ -212,6 +212,11 @@ Offset  Name               Access  Reset         Description
 0x138   JOB_CMAP           RW      0             Clutter map mode and shift
 0x13C   JOB_CMAP_TC        RW      0             Clutter test multiplier
 0x140   CHMASK0..CHMASK5   RW      0             Channel mask, six words to 0x154
+0x158   JOB_INTF           RW      0             Interference detection mode
+0x15C   JOB_INTF_TI        RW      0             Interference test multiplier
+0x160   JOB_INTF_PC        RW      0             Column sum clip level
+0x164   MASK_BASE_LO       RW      0             Blanking mask base, bits [31:0]
+0x168   MASK_BASE_HI       RW      0             Blanking mask base, bits [39:32]
 0x180   LOOK0 block        RW      0             Look 0 addresses, see below
 0x1A0   LOOK1 block        RW      0             Look 1 addresses
 0x1C0   LOOK2 block        RW      0             Look 2 addresses
@@ -222,8 +227,7 @@ Offset  Name               Access  Reset         Description
 0x230   CMAP3 block        RW      0             Look 3 clutter map bases
 ======  =================  ======  ============  ==================================
 
-Each look block holds six registers. Offsets 0x18 and 0x1C of a block are not
-mapped.
+Each look block holds seven registers. Offset 0x1C of a block is not mapped.
 
 ======  ============  ======  =====  ============================================
 Offset  Name          Access  Reset  Description
@@ -234,6 +238,8 @@ Offset  Name          Access  Reset  Description
 +0x0C   RSTRIDE       RW      0      Range stride in bytes, 32 bits
 +0x10   MAP_LO        RW      0      Power map base, bits [31:0]
 +0x14   MAP_HI        RW      0      Power map base, bits [39:32] in [7:0]
++0x18   NFLOOR        RW      0      Noise floor Nf of the look for Absolute
+                                     interference detection, a map word
 ======  ============  ======  =====  ============================================
 
 Each clutter block holds four registers.
@@ -249,7 +255,7 @@ Offset  Name          Access  Reset  Description
 ======  ============  ======  =====  ============================================
 
 The ``*_HI`` registers of the 40-bit addresses (REC_BASE_HI, SNAP_BASE_HI,
-CUBE_HI, MAP_HI, CIN_HI, COUT_HI and ERR_ADDR_HI) use bits [7:0].
+CUBE_HI, MAP_HI, CIN_HI, COUT_HI, MASK_BASE_HI and ERR_ADDR_HI) use bits [7:0].
 
 CTRL
 ----
@@ -336,7 +342,8 @@ Bits     Field   Access  Reset  Description
 [2:1]    RESP    RO      0      The response (2 SLVERR, 3 DECERR, 1 EXOKAY)
 [6:4]    SOURCE  RO      0      0 cube or map read-back read, 1 snapshot read,
                                 2 map write, 3 snapshot or record write,
-                                4 clutter map read, 5 clutter map write
+                                4 clutter map read, 5 clutter map write,
+                                6 blanking mask write
 =======  ======  ======  =====  ==================================================
 
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the start address (AxADDR) of the failing
@@ -367,6 +374,9 @@ Register          Bits     Field     Access  Reset  Description
 RESULT_TAG        [15:0]   TAG       RO      0      JOB_TAG of the job
 RESULT_STATUS     [2:0]    CODE      RO      0      End status, see below
 RESULT_STATUS     8        OVF       RO      0      Detections were dropped at the cap
+RESULT_STATUS     9        BLANK     RO      0      The interference tests of the job ran
+RESULT_STATUS     [27:16]  NBLANK    RO      0      Blanked (look, column) pairs, 0 to
+                                                    2,048
 RESULT_STATUS     31       VALID     RO      0      The result queue is not empty
 RESULT_RECORDS    [12:0]   RECORDS   RO      0      Records written, 0 to 4,096
 RESULT_SAT        [19:0]   SAT       RO      0      Map words that saturated
@@ -383,7 +393,9 @@ Code  Status     Meaning
 5     ABORTED    Software aborted the job
 ====  =========  ===================================================================
 
-For a CONFIG result RECORDS, OVF and SAT are 0. For BUS, TIMEOUT and ABORTED
+BLANK is set when the job's interference tests have completed (IMODE not
+Off), and NBLANK then counts the pairs (l, r) with l < L and r < R whose flag
+is set. Otherwise both are 0. For a CONFIG result RECORDS, OVF and SAT are 0. For BUS, TIMEOUT and ABORTED
 they show the counts reached when the job ended, so RECORDS is at most the
 count the job would have reached as DONE and SAT at most its full count. These
 counts depend on timing and are for information only. A job that does not end
@@ -402,16 +414,17 @@ it. The table is not reset. Its use is given in `Threshold table use`_.
 CFG_ERR
 -------
 
-Bits [14:0] (RO, reset 0) hold the config check failures of the most recent job.
+Bits [18:0] (RO, reset 0) hold the config check failures of the most recent job.
 They are cleared when a job starts and set when a job ends with status CONFIG.
 The bits are listed in `Config checks`_.
 
 ID
 --
 
-Reads ``0x414E4D03`` (the characters ``ANM`` and version 3). Version 2 was the
-first with the clutter map registers, and version 3 the first with the four-bit
-EST field and the two-dimensional estimators.
+Reads ``0x414E4D04`` (the characters ``ANM`` and version 4). Version 2 was the
+first with the clutter map registers, version 3 the first with the four-bit
+EST field and the two-dimensional estimators, and version 4 the first with
+interference detection and blanking.
 
 
 Job parameters
@@ -453,10 +466,17 @@ JOB_CMAP     [2:0]    CMODE     Clutter map mode: 0 Off, 1 Init, 2 Learn,
 JOB_CMAP     [11:8]   CSHIFT    Clutter averaging shift s, 1 to 8 (weight 2^-s),
                                 used by Learn, Detect and Alone
 JOB_CMAP_TC  [23:0]   TC        Clutter test multiplier Tc, UQ8.16
+JOB_INTF     [1:0]    IMODE     Interference detection: 0 Off, 1 Absolute,
+                                2 Cross
+JOB_INTF_TI  [23:0]   TI        Interference test multiplier Ti, UQ8.16
+JOB_INTF_PC  [31:0]   PC        Clip level Pc of the column sums, a map word
+NFLOOR       [31:0]   NF        Per look, noise floor Nf[l] for Absolute, a map
+                                word
+MASK_BASE    [39:0]   MBASE     Blanking mask base, LO and HI halves
 ===========  =======  ========  ===================================================
 
-The 40-bit record base, snapshot base and the per-look cube, map and clutter
-map bases are written as LO and HI halves. ``CHMASK`` word w bit b is the mask bit of channel
+The 40-bit record base, snapshot base, mask base and the per-look cube, map and
+clutter map bases are written as LO and HI halves. ``CHMASK`` word w bit b is the mask bit of channel
 32w+b (channel 0 is ``CHMASK0`` bit 0, channel 191 is ``CHMASK5`` bit 31). A set
 bit includes the channel in the sum. The reset value includes no channel, so
 software writes ``0xFFFFFFFF`` to all six words to use every channel. Looks
@@ -493,6 +513,11 @@ Bit  Name      Fails when
 14   CALIGN    For some look l < min(L, 4), the clutter output base is not a
                multiple of 32 with CMODE Init, Learn, Detect or Alone, or the
                clutter input base is not with CMODE Learn, Detect or Alone
+15   IMODE     IMODE = 3
+16   ICROSS    IMODE is Cross and L < 2
+17   IEST      IMODE is not Off and EST is WCA, or IMODE is not Off, POOLED = 1
+               and EST is neither CA nor CC
+18   IALIGN    IMODE is not Off and the mask base is not a multiple of 64
 ===  ========  ===================================================================
 
 RSPAN means that at most one side of the range window is ever cut off by a range
@@ -535,17 +560,27 @@ Word  Bits       Field       Content
 ====  =========  ==========  =====================================================
 0     [9:0]      RANGE       Range index r
 0     [24:16]    DOPPLER     Doppler index d
+0     [31:28]    BLANK       Looks blanked in column r, bit l for look l
 1     [15:0]     SNR         SNR in dB, signed Q8.8
 1     [19:16]    MASK        Per-look decisions, bit l for look l, 0 for l >= L
 1     [22:20]    NPART       Number of participating looks
 1     24         NOISE_ZERO  The SNR noise sum was 0
 1     25         CUT_ZERO    The SNR CUT sum was 0
-1     [29:28]    FP_HI       Fused power bits [33:32]
+1     [29:28]    FP_HI       Fused power bits [33:32] (over the looks not
+                             blanked in column r)
 2     [15:0]     ROFF        Range offset, signed, LSB 2^-12 bin
 2     [31:16]    DOFF        Doppler offset, signed, LSB 2^-12 bin
 3     [31:0]     FP_LO       Fused power bits [31:0]
 4..7  [31:0]     CUT         Map word of look 0 to 3 at (d, r), 0 for l >= L
 ====  =========  ==========  =====================================================
+
+Blanking mask
+-------------
+
+With IMODE not Off, the flags of look l < L are written as 64 bytes at
+``mask_base + 64*l``. Bit r of the look is bit (r mod 8) of byte r/8, and is 1
+when column r is blanked. Bits for r >= R are 0. Each look's mask is written
+once per job, as one burst of two beats with full strobes.
 
 Snapshot
 --------
@@ -840,6 +875,97 @@ homogeneous exponential noise the false-alarm rate of the clutter test is
 ``prod over k >= 0 of 1/(1 + T*w*(1-w)^k)`` with T = Tc/2^16.
 
 
+Interference detection and blanking
+===================================
+
+A chirp from another radar raises the floor of whole range columns of one look.
+With IMODE not Off the block tests every range column of every look once the
+look's map is complete, and blanks the columns that fail before the CFAR sees
+them.
+
+Column test
+-----------
+
+For look l < L and column r < R the clipped column sum is
+
+``F[l][r] = sum over d < D of min(P[l][d][r], PC)``
+
+where P is the map word. It is exact in 40 bits. Column r of look l is blanked
+when
+
+======== ===================================================================
+IMODE    Column r of look l is blanked when
+======== ===================================================================
+Off      never
+Absolute ``F[l][r] * 2^16 >= TI * NF[l] * D``
+Cross    ``F[l][r] * 2^16 >= TI * min over m < L, m != l of F[m][r]``
+======== ===================================================================
+
+TI is the raw 24-bit field (UQ8.16), so TI = 0 blanks every column, which is
+legal. Cross needs at least two looks (see `Config checks`_). A column that
+every look sees raised, such as clutter or a wide target, is not blanked in
+Cross mode. The flags are fixed for the rest of the job.
+
+Two passes
+----------
+
+With IMODE not Off the frame runs in two passes. Pass 1 integrates every row of
+every look and writes the maps, as a job without blanking does, but runs no
+CFAR. When every word of pass 1 has been formed the column tests run, the
+mask is written (see `Blanking mask`_) and pass 2 reads every map row back
+and runs the CFAR of `Detection`_ with the flags. The order of reads and writes
+is given under `Fill order`_. The CFAR of pass 2 sees the map words that pass 1
+wrote into memory.
+
+Blanked cells
+-------------
+
+A cell (d, r) of look l is blanked when column r of look l is blanked. Its
+effects are these.
+
+==============  ==================================================================
+Where           Effect
+==============  ==================================================================
+CUT             Look l does not declare the cell, on neither the spatial nor the
+                clutter test, and its MASK bit is 0.
+Range arms      A blanked cell is left out of U, V, nU and nV, of the CC
+                survivors and of the rank estimators' words, exactly as a cell
+                outside the map. So nU, nV, n1, n2, m and n count the cells
+                actually used. An arm with a count below Tr is shortened for
+                the SO rule.
+Doppler arms    Never blanked, because A and B lie in the CUT's own column.
+k-of-L          A blanked look counts as not declaring. FUSE_K is unchanged.
+Pooled          No cell of a column blanked in any look l < L is declared.
+Fused power     The sum over the looks l < L not blanked in column r.
+Filter          A range neighbour (j != 0) whose column has a different set of
+                blanked looks from the CUT's column is left out, as a position
+                outside the map.
+Offsets         ROFF is 0 unless both range neighbours' columns have the CUT's
+                set of blanked looks. DOFF is unchanged (same column).
+Record          BLANK gives the set of column r, FP is the fused power above, and
+                CUT holds every look's map word.
+Clutter map     A blanked cell keeps C' = C in Learn, Detect and Alone, and Init
+                writes C' = 0.
+==============  ==================================================================
+
+With FILTER = 1 the neighbour rule of `Local-maximum filter`_ compares P(N), the
+fused power of N over N's own unblanked looks, with P(CUT). A neighbour that is
+kept has the CUT's set, so both are sums over the same looks.
+
+The rank estimators scale K as before, with n now the count of words used, so
+``k' = ceil(K*n/N)``. A look whose range arms are all blanked has n = 0 for OS
+and CMLD (not used) and n = 2*Td for OS2D and CMLD2D. GO and SO keep the index
+n1+n2, so two window shapes with the same count share a table entry. For WCA
+the index 64+n1-n2 would no longer tell window shapes apart, so WCA with
+blanking is a config error, and pooled fusion with blanking is allowed with CA
+and CC only, whose thresholds depend on the total count alone.
+
+SNR uses the participating looks as before. A blanked look never declares, so
+it never participates under k-of-L, and a pooled detection has no blanked look.
+With IMODE = Off every result, record, map and clutter word is exactly that of a
+job without this feature.
+
+
 AXI traffic of a frame
 ======================
 
@@ -861,6 +987,21 @@ Fill indices D to D+2W-1 read back rows D-W to D-1 and 0 to W-1, which were
 integrated first, so the CFAR at the wrap sees the map words in memory.
 Every row is integrated once. CUT row c is processed once fill index c+2W is
 complete, so detections come out in scan order.
+
+With IMODE not Off the order has two passes.
+
+1. Pass 1, fill indices i = 0 to D-1, each look l = 0 to L-1 in turn: read the
+   cube cells of row d = (D-W+i) mod D, integrate them and write map row d of
+   look l.
+2. The column tests run once every map word of pass 1 has been formed, and the
+   mask of each look l < L is written.
+3. Pass 2, fill indices i = 0 to D+2W-1, each look in turn: read back map row
+   d = (D-W+i) mod D of look l. The first read-back of pass 2 is issued only
+   after the column tests have ended and every map write burst of pass 1 has
+   its write response.
+
+CUT row c is processed once pass-2 fill index c+2W is complete. Pass 2 reads
+every map row of the frame, rows D-W to D-1 and 0 to W-1 twice.
 
 Bursts
 ------
@@ -900,6 +1041,9 @@ Order guarantees
   update never reads a word that this job has written.
 * A read-back of map row data is issued only after the map write of that row
   has its response (see `Fill order`_).
+* With IMODE not Off, the mask writes are issued once the column tests have
+  ended, looks 0 to L-1 in order. Their order against the read-backs of pass 2
+  and against other writes is free.
 
 The order is free between bursts of different ARIDs, between map, gather and
 clutter writes, and between a write burst's AW and its W beats (the block may
@@ -911,9 +1055,10 @@ Written bytes
 -------------
 
 A job writes only the bytes named here: its map rows (bytes 0 to 4R-1 of rows
-d < D of looks l < L), its record slots j < CAP, its snapshot slots j < CAP
-and, in modes other than Off, its clutter rows (bytes 0 to 8R-1 of rows d < D
-at ``cout[l]`` of looks l < L). After a DONE job each map word holds its value
+d < D of looks l < L), its record slots j < CAP, its snapshot slots j < CAP,
+in modes other than Off its clutter rows (bytes 0 to 8R-1 of rows d < D
+at ``cout[l]`` of looks l < L) and, with IMODE not Off, bytes 0 to 64L-1 at
+the mask base. After a DONE job each map word holds its value
 from `Integration`_, each clutter word its value from `Clutter map`_, and
 exactly records and snapshots 0 to ``RESULT_RECORDS``-1 have been written. A
 job that ends otherwise may have written part of its clutter map, so software
@@ -1004,6 +1149,14 @@ so a slow clutter read or write holds the scan, which holds the row slots and
 so the cube read runs (C). The last clutter chunks of the frame are read,
 tested, written and acknowledged within E. The formula is unchanged.
 
+With IMODE not Off the read-back runs of pass 2 replace the 2WL of the
+formula by (D+2W)L, the acks awaited before pass 2 are all LD of pass 1, and
+the column tests and mask writes add T\ :sub:`test` = LR + 16 cycles before
+the first read-back of pass 2:
+
+  T\ :sub:`done` = 4 + T\ :sub:`copy` + (C+1)(N\ :sub:`cube` + (D+2W)L) +
+  (A+1) L D + T\ :sub:`test` + E + 3
+
 With B >= T\ :sub:`done` the watchdog never fires before the frame completes.
 With a smaller budget the job may end TIMEOUT instead, within B + Δ + 3.
 
@@ -1078,6 +1231,12 @@ Where requests meet
      - Each job reads only its own clutter words, so nothing of the previous job's map traffic is used
    * - ABORT, watchdog expiry or reset with clutter reads and writes outstanding
      - As for other traffic. Staged clutter words not yet written are dropped.
+   * - An error, ABORT or watchdog expiry in pass 1, during the column tests or in pass 2
+     - The job unwinds as at any other time. A mask burst whose AW was presented completes. SOURCE 6 marks an error on a mask write.
+   * - A blanking job after a job that ended in pass 1, or the first job after reset
+     - The column sums are written, not added, by the first row of pass 1, so nothing of an earlier job or of the state after reset is used
+   * - A job with blanking after one without, or the reverse
+     - Each job runs with its own IMODE. The flags of an earlier job are never used.
    * - RESUME before the halting job has ended
      - No effect, the halt is set when the job ends. Software resumes after reading the result.
    * - IRQ_STATUS W1C write in the cycle the same cause is set

@@ -125,7 +125,15 @@
 `define ANM_JOB_CM_TC      1037:1014
 `define ANM_JOB_CM_LSB     1038
 `define ANM_JOB_CM_STRIDE  80
-`define ANM_JOB_W          1358
+// The job word up to the interference fields
+`define ANM_JOB_CM_W       1358
+// Interference detection fields follow the clutter map fields
+`define ANM_JOB_IF_MODE    1359:1358
+`define ANM_JOB_IF_TI      1383:1360
+`define ANM_JOB_IF_PC      1415:1384
+`define ANM_JOB_IF_MASK    1455:1416
+`define ANM_JOB_IF_NF_LSB  1456
+`define ANM_JOB_W          1584
 // Per-look fields: job[`ANM_JOB_CUBE_BASE_LSB(l) +: `ANM_ADDR_W]
 `define ANM_JOB_CUBE_BASE_LSB(l) (`ANM_JOB_LOOK_LSB + (l) * `ANM_JOB_LOOK_STRIDE)
 `define ANM_JOB_DSTRIDE_LSB(l)   (`ANM_JOB_LOOK_LSB + (l) * `ANM_JOB_LOOK_STRIDE + 40)
@@ -135,6 +143,8 @@
 // Per-look clutter bases: job[`ANM_JOB_CM_IN_LSB(l) +: `ANM_ADDR_W]
 `define ANM_JOB_CM_IN_LSB(l)     (`ANM_JOB_CM_LSB + (l) * `ANM_JOB_CM_STRIDE)
 `define ANM_JOB_CM_OUT_LSB(l)    (`ANM_JOB_CM_LSB + (l) * `ANM_JOB_CM_STRIDE + 40)
+// Per-look noise floor: job[`ANM_JOB_IF_NF(l) +: 32]
+`define ANM_JOB_IF_NF(l)         (`ANM_JOB_IF_NF_LSB + (l) * 32)
 
 // APB register map (byte offsets)
 `define ANM_REG_ID              16'h0000
@@ -186,8 +196,14 @@
 `define ANM_REG_CMAP_IN_HI      16'h0004
 `define ANM_REG_CMAP_OUT_LO     16'h0008
 `define ANM_REG_CMAP_OUT_HI     16'h000C
+`define ANM_REG_LOOK_NFLOOR     16'h0018
+`define ANM_REG_JOB_INTF        16'h0158
+`define ANM_REG_JOB_INTF_TI     16'h015C
+`define ANM_REG_JOB_INTF_PC     16'h0160
+`define ANM_REG_MASK_BASE_LO    16'h0164
+`define ANM_REG_MASK_BASE_HI    16'h0168
 
-`define ANM_ID_VALUE            32'h414E_4D03
+`define ANM_ID_VALUE            32'h414E_4D04
 
 // CTRL bits (write-one actions, read as zero)
 `define ANM_CTRL_PUSH      0
@@ -220,6 +236,7 @@
 `define ANM_ERR_SRC_GATHER 3'd3
 `define ANM_ERR_SRC_CM_RD  3'd4
 `define ANM_ERR_SRC_CM_WR  3'd5
+`define ANM_ERR_SRC_MASK   3'd6
 
 // OUTSTANDING fields
 `define ANM_OUTS_RD        4:0
@@ -236,11 +253,14 @@
 `define ANM_RES_ABORTED    3'd5
 `define ANM_RESULT_CODE    2:0
 `define ANM_RESULT_OVF     8
+`define ANM_RESULT_BLANK   9
+`define ANM_RESULT_NBLANK  27:16
+`define ANM_NBLANK_W       12
 `define ANM_RESULT_VALID   31
 `define ANM_QUEUE_DEPTH    4
 
 // CFG_ERR cause bits
-`define ANM_CFGERR_W       15
+`define ANM_CFGERR_W       19
 `define ANM_CFGERR_LOOKS   0
 `define ANM_CFGERR_RANGE   1
 `define ANM_CFGERR_DOPPLER 2
@@ -256,6 +276,10 @@
 `define ANM_CFGERR_CMODE   12
 `define ANM_CFGERR_CSHIFT  13
 `define ANM_CFGERR_CALIGN  14
+`define ANM_CFGERR_IMODE   15
+`define ANM_CFGERR_ICROSS  16
+`define ANM_CFGERR_IEST    17
+`define ANM_CFGERR_IALIGN  18
 
 // Staging register fields
 `define ANM_JC_LOOKS       2:0
@@ -280,6 +304,8 @@
 `define ANM_JCM_MODE       2:0
 `define ANM_JCM_SHIFT      11:8
 `define ANM_JTC_TC         23:0
+`define ANM_JIF_MODE       1:0
+`define ANM_JIF_TI         23:0
 
 // Record layout (one 256-bit beat, word k at bits 32k+31:32k)
 `define ANM_REC_RANGE      9:0
@@ -293,6 +319,7 @@
 `define ANM_REC_ROFF       79:64
 `define ANM_REC_DOFF       95:80
 `define ANM_REC_FP_LO      127:96
+`define ANM_REC_BLANK      31:28
 `define ANM_REC_CUT_LSB    128
 `define ANM_SNR_MAX        16'sh7FFF
 `define ANM_SNR_MIN        16'sh8000
@@ -331,6 +358,16 @@
 `define ANM_CM_WORDS_W     3
 // Cycles from a cell's ws_valid to its clutter test results at decide
 `define ANM_CM_PASS_LATENCY 12
+
+// Interference detection and blanking
+`define ANM_IF_MODE_W      2
+`define ANM_IF_OFF         2'd0
+`define ANM_IF_ABSOLUTE    2'd1
+`define ANM_IF_CROSS       2'd2
+`define ANM_IF_TI_W        24
+`define ANM_IF_SUM_W       40
+`define ANM_IF_MASK_BYTES  64
+`define ANM_IF_MASK_BEATS  2
 
 // winsum per-look bundle (ws_look_*), look l at l*ANM_WS_LOOK_W
 `define ANM_WS_LOOK_W      352
