@@ -1,19 +1,22 @@
-// AXI4 write master for the map writer, gather and the clutter map
+// AXI4 write master for the map writer, gather, the clutter map and the
+// blanking mask
 //
-// Map rows, gather requests and clutter rows each have a splitter and a beat
-// buffer. A burst is offered to AW only when every one of its beats is
-// already in its source buffer, so W never waits for data once AW is out.
-// AW grants go round robin over the three sources. W follows AW order, and
-// since there is one AWID the B responses come back in that order too, which
-// lets one queue tell each B its address, its source and whether it ends a
-// request.
+// Map rows, gather requests, clutter rows and mask writes each have a
+// splitter and a beat buffer. A burst is offered to AW only when every one of
+// its beats is already in its source buffer, so W never waits for data once
+// AW is out. AW grants go round robin over the four sources. W follows AW
+// order, and since there is one AWID the B responses come back in that order
+// too, which lets one queue tell each B its address, its source and whether
+// it ends a request.
 
 `include "anm_defs.vh"
 
 module anm_axi_wr #(
     parameter MAX_OUTSTANDING = `ANM_MAX_OUTSTANDING,
     parameter BUF_BEATS       = 32,
-    parameter REQ_DEPTH       = 4
+    parameter REQ_DEPTH       = 4,
+    // Mask requests are two beats, so a small buffer holds a whole burst
+    parameter MASK_BUF_BEATS  = 4
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -46,6 +49,15 @@ module anm_axi_wr #(
     output wire                       cw_data_ready,
     input  wire [    `ANM_DATA_W-1:0] cw_data,
     output wire                       cw_ack,
+    // Mask writes
+    input  wire                       iw_req_valid,
+    output wire                       iw_req_ready,
+    input  wire [    `ANM_ADDR_W-1:0] iw_req_addr,
+    input  wire [   `ANM_BEATS_W-1:0] iw_req_beats,
+    input  wire                       iw_data_valid,
+    output wire                       iw_data_ready,
+    input  wire [    `ANM_DATA_W-1:0] iw_data,
+    output wire                       iw_ack,
     // AXI write address
     output wire                       m_axi_awvalid,
     input  wire                       m_axi_awready,
@@ -81,9 +93,11 @@ module anm_axi_wr #(
   localparam [SRC_W-1:0] SRC_MAP = 2'd0;
   localparam [SRC_W-1:0] SRC_GATHER = 2'd1;
   localparam [SRC_W-1:0] SRC_CMAP = 2'd2;
+  localparam [SRC_W-1:0] SRC_MASK = 2'd3;
   localparam WORDS_W = `ANM_CM_WORDS_W;
   localparam [WORDS_W-1:0] WORDS_FULL = 3'd4;
   localparam BUF_COUNT_W = $clog2(BUF_BEATS + 4);
+  localparam MASK_COUNT_W = $clog2(MASK_BUF_BEATS + 1);
   localparam REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
   localparam QUEUE_COUNT_W = $clog2(MAX_OUTSTANDING + 1);
   localparam REQ_W = `ANM_ADDR_W + `ANM_BEATS_W;
@@ -163,13 +177,18 @@ module anm_axi_wr #(
   wire cq_valid;
   wire [CREQ_W-1:0] cq_head;
   wire cq_in_ready;
+  wire iq_valid;
+  wire [REQ_W-1:0] iq_head;
+  wire iq_in_ready;
   wire sm_cmd_ready;
   wire sg_cmd_ready;
   wire sc_cmd_ready;
+  wire si_cmd_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REQ_COUNT_W-1:0] mq_count;
   wire [REQ_COUNT_W-1:0] gq_count;
   wire [REQ_COUNT_W-1:0] cq_count;
+  wire [REQ_COUNT_W-1:0] iq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   anm_fifo #(
@@ -189,9 +208,10 @@ module anm_axi_wr #(
       .count    (mq_count)
   );
 
-  // Gather and clutter requests are taken and dropped while unwinding
+  // Gather, clutter and mask requests are taken and dropped while unwinding
   assign gw_req_ready = take_in && (unwind || gq_in_ready);
   assign cw_req_ready = take_in && (unwind || cq_in_ready);
+  assign iw_req_ready = take_in && (unwind || iq_in_ready);
 
   anm_fifo #(
       .WIDTH  (REQ_W),
@@ -227,6 +247,23 @@ module anm_axi_wr #(
       .count    (cq_count)
   );
 
+  anm_fifo #(
+      .WIDTH  (REQ_W),
+      .DEPTH  (REQ_DEPTH),
+      .COUNT_W(REQ_COUNT_W)
+  ) u_mask_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush_req),
+      .in_valid (iw_req_valid && take_in && !unwind),
+      .in_ready (iq_in_ready),
+      .in_data  ({iw_req_addr, iw_req_beats}),
+      .out_valid(iq_valid),
+      .out_ready(si_cmd_ready),
+      .out_data (iq_head),
+      .count    (iq_count)
+  );
+
   // Splitters
   wire sm_valid;
   wire sm_take;
@@ -243,6 +280,11 @@ module anm_axi_wr #(
   wire [`ANM_ADDR_W-1:0] sc_addr;
   wire [LEN_W-1:0] sc_beats;
   wire sc_last;
+  wire si_valid;
+  wire si_take;
+  wire [`ANM_ADDR_W-1:0] si_addr;
+  wire [LEN_W-1:0] si_beats;
+  wire si_last;
 
   anm_axi_split #(
       .SINGLE_MAX(`ANM_BURST_BEATS),
@@ -301,6 +343,25 @@ module anm_axi_wr #(
       .burst_last (sc_last)
   );
 
+  anm_axi_split #(
+      .SINGLE_MAX(`ANM_BURST_BEATS),
+      .MAX_BEATS (`ANM_BURST_BEATS),
+      .LEN_W     (LEN_W)
+  ) u_split_mask (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush_req),
+      .cmd_valid  (iq_valid),
+      .cmd_ready  (si_cmd_ready),
+      .cmd_addr   (iq_head[`ANM_BEATS_W+:`ANM_ADDR_W]),
+      .cmd_beats  (iq_head[`ANM_BEATS_W-1:0]),
+      .burst_valid(si_valid),
+      .burst_take (si_take),
+      .burst_addr (si_addr),
+      .burst_beats(si_beats),
+      .burst_last (si_last)
+  );
+
   // Words in the last beat of the clutter request in the splitter
   reg [WORDS_W-1:0] cmap_words_reg;
 
@@ -322,6 +383,11 @@ module anm_axi_wr #(
   wire cb_out_valid;
   wire cb_pop;
   wire [`ANM_DATA_W-1:0] cb_head;
+  wire ib_in_ready;
+  wire ib_out_valid;
+  wire ib_pop;
+  wire [`ANM_DATA_W-1:0] ib_head;
+  wire [MASK_COUNT_W-1:0] ib_count;
   wire [BUF_COUNT_W-1:0] mb_count;
   wire [BUF_COUNT_W-1:0] gb_count;
   wire [BUF_COUNT_W-1:0] cb_count;
@@ -345,6 +411,7 @@ module anm_axi_wr #(
 
   assign gw_data_ready = take_in && (unwind || gb_in_ready);
   assign cw_data_ready = take_in && (unwind || cb_in_ready);
+  assign iw_data_ready = take_in && (unwind || ib_in_ready);
 
   anm_fifo #(
       .WIDTH  (`ANM_DATA_W),
@@ -380,14 +447,33 @@ module anm_axi_wr #(
       .count    (cb_count)
   );
 
+  anm_fifo #(
+      .WIDTH  (`ANM_DATA_W),
+      .DEPTH  (MASK_BUF_BEATS),
+      .COUNT_W(MASK_COUNT_W)
+  ) u_mask_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush_data),
+      .in_valid (iw_data_valid && take_in && !unwind),
+      .in_ready (ib_in_ready),
+      .in_data  (iw_data),
+      .out_valid(ib_out_valid),
+      .out_ready(ib_pop),
+      .out_data (ib_head),
+      .count    (ib_count)
+  );
+
   wire mb_push = mp_beat_valid && mp_beat_ready;
   wire gb_push = gw_data_valid && take_in && !unwind && gb_in_ready;
   wire cb_push = cw_data_valid && take_in && !unwind && cb_in_ready;
+  wire ib_push = iw_data_valid && take_in && !unwind && ib_in_ready;
 
   // AW arbitration, beats buffered but not yet granted
   reg [AVAIL_W-1:0] map_avail_reg;
   reg [AVAIL_W-1:0] gather_avail_reg;
   reg [AVAIL_W-1:0] cmap_avail_reg;
+  reg [AVAIL_W-1:0] mask_avail_reg;
   reg awvalid_reg;
   reg [`ANM_ADDR_W-1:0] awaddr_reg;
   reg [`ANM_LEN_W-1:0] awlen_reg;
@@ -402,32 +488,44 @@ module anm_axi_wr #(
   wire [AVAIL_W-1:0] sm_need = {{(AVAIL_W - LEN_W) {1'b0}}, sm_beats};
   wire [AVAIL_W-1:0] sg_need = {{(AVAIL_W - LEN_W) {1'b0}}, sg_beats};
   wire [AVAIL_W-1:0] sc_need = {{(AVAIL_W - LEN_W) {1'b0}}, sc_beats};
+  wire [AVAIL_W-1:0] si_need = {{(AVAIL_W - LEN_W) {1'b0}}, si_beats};
   wire want_map = sm_valid && (map_avail_reg >= sm_need);
   wire want_gather = sg_valid && (gather_avail_reg >= sg_need);
   wire want_cmap = sc_valid && (cmap_avail_reg >= sc_need);
+  wire want_mask = si_valid && (mask_avail_reg >= si_need);
 
   // Round robin: the source after the last one granted goes first, so a
-  // source with a burst ready waits for at most two grants to the others
+  // source with a burst ready waits for at most three grants to the others
   reg pick_map;
   reg pick_gather;
   reg pick_cmap;
+  reg pick_mask;
 
   always @(*) begin
     case (last_grant_reg)
       SRC_MAP: begin
         pick_gather = want_gather;
         pick_cmap   = want_cmap && !want_gather;
-        pick_map    = want_map && !want_gather && !want_cmap;
+        pick_mask   = want_mask && !want_gather && !want_cmap;
+        pick_map    = want_map && !want_gather && !want_cmap && !want_mask;
       end
       SRC_GATHER: begin
         pick_cmap   = want_cmap;
-        pick_map    = want_map && !want_cmap;
-        pick_gather = want_gather && !want_cmap && !want_map;
+        pick_mask   = want_mask && !want_cmap;
+        pick_map    = want_map && !want_cmap && !want_mask;
+        pick_gather = want_gather && !want_cmap && !want_mask && !want_map;
+      end
+      SRC_CMAP: begin
+        pick_mask   = want_mask;
+        pick_map    = want_map && !want_mask;
+        pick_gather = want_gather && !want_mask && !want_map;
+        pick_cmap   = want_cmap && !want_mask && !want_map && !want_gather;
       end
       default: begin
         pick_map    = want_map;
         pick_gather = want_gather && !want_map;
         pick_cmap   = want_cmap && !want_map && !want_gather;
+        pick_mask   = want_mask && !want_map && !want_gather && !want_cmap;
       end
     endcase
   end
@@ -435,7 +533,8 @@ module anm_axi_wr #(
   wire grant_map = can_issue && pick_map;
   wire grant_gather = can_issue && pick_gather;
   wire grant_cmap = can_issue && pick_cmap;
-  wire grant = grant_map || grant_gather || grant_cmap;
+  wire grant_mask = can_issue && pick_mask;
+  wire grant = grant_map || grant_gather || grant_cmap || grant_mask;
 
   reg [SRC_W-1:0] grant_src;
   reg [`ANM_ADDR_W-1:0] grant_addr;
@@ -458,6 +557,11 @@ module anm_axi_wr #(
       grant_addr  = sg_addr;
       grant_beats = sg_beats;
       grant_last  = sg_last;
+    end else if (pick_mask) begin
+      grant_src   = SRC_MASK;
+      grant_addr  = si_addr;
+      grant_beats = si_beats;
+      grant_last  = si_last;
     end else begin
       grant_src   = SRC_MAP;
       grant_addr  = sm_addr;
@@ -469,12 +573,14 @@ module anm_axi_wr #(
   assign sm_take = grant_map;
   assign sg_take = grant_gather;
   assign sc_take = grant_cmap;
+  assign si_take = grant_mask;
 
   always @(posedge clk) begin
     if (!rst_n || flush_data) begin
       map_avail_reg    <= {AVAIL_W{1'b0}};
       gather_avail_reg <= {AVAIL_W{1'b0}};
       cmap_avail_reg   <= {AVAIL_W{1'b0}};
+      mask_avail_reg   <= {AVAIL_W{1'b0}};
     end else begin
       map_avail_reg <= map_avail_reg + {{(AVAIL_W - 1) {1'b0}}, mb_push} -
                        (grant_map ? sm_need : {AVAIL_W{1'b0}});
@@ -482,13 +588,15 @@ module anm_axi_wr #(
                           (grant_gather ? sg_need : {AVAIL_W{1'b0}});
       cmap_avail_reg <= cmap_avail_reg + {{(AVAIL_W - 1) {1'b0}}, cb_push} -
                         (grant_cmap ? sc_need : {AVAIL_W{1'b0}});
+      mask_avail_reg <= mask_avail_reg + {{(AVAIL_W - 1) {1'b0}}, ib_push} -
+                        (grant_mask ? si_need : {AVAIL_W{1'b0}});
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
       awvalid_reg     <= 1'b0;
-      last_grant_reg  <= SRC_CMAP;
+      last_grant_reg  <= SRC_MASK;
       granted_reg     <= {`ANM_OUTS_W{1'b0}};
       outstanding_reg <= {`ANM_OUTS_W{1'b0}};
     end else begin
@@ -571,8 +679,10 @@ module anm_axi_wr #(
   wire [LEN_W-1:0] w_len = wq_head[LEN_W-1:0];
   wire w_gather = (w_src == SRC_GATHER);
   wire w_cmap = (w_src == SRC_CMAP);
-  wire w_map = !w_gather && !w_cmap;
-  wire w_src_valid = w_cmap ? cb_out_valid : (w_gather ? gb_out_valid : mb_out_valid);
+  wire w_mask = (w_src == SRC_MASK);
+  wire w_map = (w_src == SRC_MAP);
+  wire w_src_valid = w_cmap ? cb_out_valid : (w_gather ? gb_out_valid :
+                                             (w_mask ? ib_out_valid : mb_out_valid));
   // A burst's beats go out from the cycle its AW is presented, without
   // waiting for AWREADY, because a slave may hold AWREADY until it sees W
   wire w_go = wq_valid && w_src_valid && (!wvalid_reg || m_axi_wready);
@@ -601,6 +711,7 @@ module anm_axi_wr #(
   assign mb_pop = w_go && w_map;
   assign gb_pop = w_go && w_gather;
   assign cb_pop = w_go && w_cmap;
+  assign ib_pop = w_go && w_mask;
   assign wq_pop = w_go && w_end;
 
   always @(posedge clk) begin
@@ -625,6 +736,9 @@ module anm_axi_wr #(
       end else if (w_gather) begin
         wdata_reg <= gb_head;
         wstrb_reg <= {`ANM_STRB_W{1'b1}};
+      end else if (w_mask) begin
+        wdata_reg <= ib_head;
+        wstrb_reg <= {`ANM_STRB_W{1'b1}};
       end else begin
         wdata_reg <= mb_head[`ANM_DATA_W-1:0];
         wstrb_reg <= map_strb;
@@ -637,6 +751,7 @@ module anm_axi_wr #(
   reg                       map_ack_reg;
   reg                       gather_ack_reg;
   reg                       cmap_ack_reg;
+  reg                       mask_ack_reg;
   reg                       err_valid_reg;
   reg  [               1:0] err_resp_reg;
   reg  [   `ANM_ADDR_W-1:0] err_addr_reg;
@@ -653,11 +768,13 @@ module anm_axi_wr #(
       map_ack_reg    <= 1'b0;
       gather_ack_reg <= 1'b0;
       cmap_ack_reg   <= 1'b0;
+      mask_ack_reg   <= 1'b0;
       err_valid_reg  <= 1'b0;
     end else begin
       map_ack_reg    <= b_done && (b_src == SRC_MAP);
       gather_ack_reg <= b_done && (b_src == SRC_GATHER);
       cmap_ack_reg   <= b_done && (b_src == SRC_CMAP);
+      mask_ack_reg   <= b_done && (b_src == SRC_MASK);
       err_valid_reg  <= b_bad;
     end
   end
@@ -669,6 +786,7 @@ module anm_axi_wr #(
       case (b_src)
         SRC_GATHER: err_source_reg <= `ANM_ERR_SRC_GATHER;
         SRC_CMAP: err_source_reg <= `ANM_ERR_SRC_CM_WR;
+        SRC_MASK: err_source_reg <= `ANM_ERR_SRC_MASK;
         default: err_source_reg <= `ANM_ERR_SRC_MAP;
       endcase
     end
@@ -683,6 +801,7 @@ module anm_axi_wr #(
   assign map_row_ack = map_ack_reg;
   assign gw_ack = gather_ack_reg;
   assign cw_ack = cmap_ack_reg;
+  assign iw_ack = mask_ack_reg;
 
   // Gated by the reset itself, so nothing is offered in the first reset cycle
   assign m_axi_awvalid = awvalid_reg && rst_n;
@@ -705,10 +824,11 @@ module anm_axi_wr #(
   assign err_source = err_source_reg;
   assign outstanding = outstanding_reg;
   assign idle = !awvalid_reg && (granted_reg == {`ANM_OUTS_W{1'b0}}) && !wq_valid &&
-                !wvalid_reg && !mq_valid && !gq_valid && !cq_valid && !sm_valid && !sg_valid &&
-                !sc_valid && (mb_count == {BUF_COUNT_W{1'b0}}) &&
+                !wvalid_reg && !mq_valid && !gq_valid && !cq_valid && !iq_valid && !sm_valid &&
+                !sg_valid && !sc_valid && !si_valid && (mb_count == {BUF_COUNT_W{1'b0}}) &&
                 (gb_count == {BUF_COUNT_W{1'b0}}) && (cb_count == {BUF_COUNT_W{1'b0}}) &&
-                (map_avail_reg == {AVAIL_W{1'b0}}) && (gather_avail_reg == {AVAIL_W{1'b0}}) &&
-                (cmap_avail_reg == {AVAIL_W{1'b0}}) && !mp_busy;
+                (ib_count == {MASK_COUNT_W{1'b0}}) && (map_avail_reg == {AVAIL_W{1'b0}}) &&
+                (gather_avail_reg == {AVAIL_W{1'b0}}) && (cmap_avail_reg == {AVAIL_W{1'b0}}) &&
+                (mask_avail_reg == {AVAIL_W{1'b0}}) && !mp_busy;
 
 endmodule

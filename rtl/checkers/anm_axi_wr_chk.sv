@@ -3,7 +3,8 @@
 `include "anm_defs.vh"
 
 module anm_axi_wr_chk #(
-    parameter int MAX_OUTSTANDING = `ANM_MAX_OUTSTANDING
+    parameter int MAX_OUTSTANDING = `ANM_MAX_OUTSTANDING,
+    parameter int MASK_BUF_BEATS  = 4
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -31,6 +32,14 @@ module anm_axi_wr_chk #(
     input logic                       cw_data_ready,
     input logic [    `ANM_DATA_W-1:0] cw_data,
     input logic                       cw_ack,
+    input logic                       iw_req_valid,
+    input logic                       iw_req_ready,
+    input logic [    `ANM_ADDR_W-1:0] iw_req_addr,
+    input logic [   `ANM_BEATS_W-1:0] iw_req_beats,
+    input logic                       iw_data_valid,
+    input logic                       iw_data_ready,
+    input logic [    `ANM_DATA_W-1:0] iw_data,
+    input logic                       iw_ack,
     input logic                       map_row_ack,
     input logic                       m_axi_awvalid,
     input logic                       m_axi_awready,
@@ -60,16 +69,19 @@ module anm_axi_wr_chk #(
     input logic                       grant_map,
     input logic                       grant_gather,
     input logic                       grant_cmap,
+    input logic                       grant_mask,
     input logic [                4:0] grant_beats,
     input logic [    `ANM_ADDR_W-1:0] grant_addr,
     input logic                       map_last,
-    input logic [                2:0] want,
+    input logic [                3:0] want,
     input logic                       map_pop,
     input logic                       gather_pop,
     input logic                       cmap_pop,
+    input logic                       mask_pop,
     input logic [                5:0] map_count,
     input logic [                5:0] gather_count,
-    input logic [                5:0] cmap_count
+    input logic [                5:0] cmap_count,
+    input logic [                5:0] mask_count
 );
 
   localparam int PageBytes = `ANM_PAGE_BYTES;
@@ -127,6 +139,26 @@ module anm_axi_wr_chk #(
   );
 
   anm_handshake_chk #(
+      .WIDTH(`ANM_ADDR_W + `ANM_BEATS_W)
+  ) u_iw_req (
+      .clk    (clk),
+      .rst_n  (rst_n && !unwind && !job_clear),
+      .valid  (iw_req_valid),
+      .ready  (iw_req_ready),
+      .payload({iw_req_addr, iw_req_beats})
+  );
+
+  anm_handshake_chk #(
+      .WIDTH(`ANM_DATA_W)
+  ) u_iw_data (
+      .clk    (clk),
+      .rst_n  (rst_n && !unwind && !job_clear),
+      .valid  (iw_data_valid),
+      .ready  (iw_data_ready),
+      .payload(iw_data)
+  );
+
+  anm_handshake_chk #(
       .WIDTH(`ANM_ADDR_W + `ANM_LEN_W)
   ) u_aw (
       .clk    (clk),
@@ -156,6 +188,12 @@ module anm_axi_wr_chk #(
       cw_req_beats != '0 && cw_req_beats <= `ANM_BEATS_W'(`ANM_BURST_BEATS) &&
       cw_req_last_words != '0 && cw_req_last_words <= `ANM_CM_WORDS_W'(4))
   else $error("clutter write request outside 1 to 16 beats or 1 to 4 words");
+
+  // Store and forward needs a whole mask burst in the mask buffer
+  a_iw_req_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) iw_req_valid |->
+      iw_req_beats != '0 && int'(iw_req_beats) <= MASK_BUF_BEATS)
+  else $error("mask write request outside 1 to %0d beats", MASK_BUF_BEATS);
 
   // Burst shape
   wire [12:0] aw_end = {1'b0, m_axi_awaddr[11:0]} + 13'((int'(m_axi_awlen) + 1) * BeatBytes);
@@ -190,31 +228,34 @@ module anm_axi_wr_chk #(
   int owed_map;
   int owed_gather;
   int owed_cmap;
+  int owed_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_clear) begin
       owed_map    <= 0;
       owed_gather <= 0;
       owed_cmap   <= 0;
+      owed_mask   <= 0;
     end else begin
       owed_map <= owed_map + (grant_map ? int'(grant_beats) : 0) - (map_pop ? 1 : 0);
       owed_gather <= owed_gather + (grant_gather ? int'(grant_beats) : 0) - (gather_pop ? 1 : 0);
       owed_cmap <= owed_cmap + (grant_cmap ? int'(grant_beats) : 0) - (cmap_pop ? 1 : 0);
+      owed_mask <= owed_mask + (grant_mask ? int'(grant_beats) : 0) - (mask_pop ? 1 : 0);
     end
   end
 
   a_store_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(map_count) >= owed_map && int'(gather_count) >= owed_gather &&
-      int'(cmap_count) >= owed_cmap)
+      int'(cmap_count) >= owed_cmap && int'(mask_count) >= owed_mask)
   else $error("burst granted before all its beats were buffered");
 
-  // Round robin over map, gather and clutter. A source whose burst is ready
-  // keeps it ready until it is granted, and meanwhile sees at most one grant
-  // to each other source.
-  localparam int Sources = 3;
+  // Round robin over map, gather, clutter and mask. A source whose burst is
+  // ready keeps it ready until it is granted, and meanwhile sees at most one
+  // grant to each other source.
+  localparam int Sources = 4;
   localparam int FairGrants = Sources - 1;
-  wire [2:0] grant = {grant_cmap, grant_gather, grant_map};
+  wire [3:0] grant = {grant_mask, grant_cmap, grant_gather, grant_map};
   wire flush = unwind || job_clear;
   int passed_over[Sources];
 
@@ -238,13 +279,13 @@ module anm_axi_wr_chk #(
   a_fair :
   assert property (@(posedge clk) disable iff (!rst_n)
       passed_over[0] <= FairGrants && passed_over[1] <= FairGrants &&
-      passed_over[2] <= FairGrants)
+      passed_over[2] <= FairGrants && passed_over[3] <= FairGrants)
   else $error("AW round robin passed a waiting source over more than %0d times", FairGrants);
 
-  // Reference of the gather and clutter requests: bursts cut each request in
-  // order, the last beat of a clutter request has strobes for its words
-  // only, and each request is acknowledged once, after the B of its last
-  // burst. Requests taken while unwinding are dropped.
+  // Reference of the gather, clutter and mask requests: bursts cut each
+  // request in order, the last beat of a clutter request has strobes for its
+  // words only, and each request is acknowledged once, after the B of its
+  // last burst. Requests taken while unwinding are dropped.
   typedef struct packed {
     logic [`ANM_ADDR_W-1:0] addr;
     int                     beats;
@@ -262,13 +303,15 @@ module anm_axi_wr_chk #(
   localparam int SrcMap = 0;
   localparam int SrcGather = 1;
   localparam int SrcCmap = 2;
+  localparam int SrcMask = 3;
 
-  req_t requests[2][$];
-  int req_issued[2];
+  req_t requests[3][$];
+  int req_issued[3];
   burst_t aw_q[$];
   burst_t w_q[$];
   burst_t b_q[$];
   logic [`ANM_DATA_W-1:0] cw_stream[$];
+  logic [`ANM_DATA_W-1:0] iw_stream[$];
   int w_beat;
   int grant_source;
   int grant_queue;
@@ -277,6 +320,7 @@ module anm_axi_wr_chk #(
   logic exp_cw_ack;
   logic exp_gw_ack;
   logic exp_map_ack;
+  logic exp_iw_ack;
   logic exp_err;
   logic [1:0] exp_resp;
   logic [`ANM_ADDR_W-1:0] exp_addr;
@@ -285,15 +329,19 @@ module anm_axi_wr_chk #(
   int cw_acked;
   int gw_taken;
   int gw_acked;
+  int iw_taken;
+  int iw_acked;
   logic unwound;
 
   wire gw_req_fire = gw_req_valid && gw_req_ready && !unwind && !job_clear;
   wire cw_req_fire = cw_req_valid && cw_req_ready && !unwind && !job_clear;
   wire cw_data_fire = cw_data_valid && cw_data_ready && !unwind && !job_clear;
+  wire iw_req_fire = iw_req_valid && iw_req_ready && !unwind && !job_clear;
+  wire iw_data_fire = iw_data_valid && iw_data_ready && !unwind && !job_clear;
   wire aw_fire = m_axi_awvalid && m_axi_awready;
   wire w_fire = m_axi_wvalid && m_axi_wready;
   wire b_fire = m_axi_bvalid && m_axi_bready;
-  wire grant_any = grant_map || grant_gather || grant_cmap;
+  wire grant_any = grant_map || grant_gather || grant_cmap || grant_mask;
 
   function automatic logic [`ANM_STRB_W-1:0] cmap_strobe(int words);
     logic [`ANM_STRB_W-1:0] strobe = '0;
@@ -304,8 +352,9 @@ module anm_axi_wr_chk #(
   endfunction
 
   always_comb begin
-    grant_source = grant_cmap ? SrcCmap : (grant_gather ? SrcGather : SrcMap);
-    grant_queue = (grant_source == SrcCmap) ? 1 : 0;
+    grant_source = grant_mask ? SrcMask :
+        (grant_cmap ? SrcCmap : (grant_gather ? SrcGather : SrcMap));
+    grant_queue = (grant_source == SrcMask) ? 2 : ((grant_source == SrcCmap) ? 1 : 0);
     grant_expect = '{
         source: grant_source,
         beats: int'(grant_beats),
@@ -344,8 +393,10 @@ module anm_axi_wr_chk #(
     if (!rst_n || job_clear || unwind) begin
       requests[0].delete();
       requests[1].delete();
+      requests[2].delete();
       req_issued[0] <= 0;
       req_issued[1] <= 0;
+      req_issued[2] <= 0;
     end else begin
       if (gw_req_fire) begin
         requests[0].push_back('{addr: gw_req_addr, beats: int'(gw_req_beats), words: 4});
@@ -353,6 +404,9 @@ module anm_axi_wr_chk #(
       if (cw_req_fire) begin
         requests[1].push_back('{addr: cw_req_addr, beats: int'(cw_req_beats),
                               words: int'(cw_req_last_words)});
+      end
+      if (iw_req_fire) begin
+        requests[2].push_back('{addr: iw_req_addr, beats: int'(iw_req_beats), words: 4});
       end
       if (grant_any && grant_source != SrcMap && requests[grant_queue].size() > 0) begin
         if (grant_expect.req_last) begin
@@ -365,19 +419,25 @@ module anm_axi_wr_chk #(
     end
   end
 
-  // Clutter beats out of the buffer and not yet taken on W, at most one
+  // Clutter and mask beats out of the buffer and not yet taken on W, at most
+  // one
   int   cw_on_w;
+  int   iw_on_w;
   logic unwind_prev;
   logic cw_w_fire;
+  logic iw_w_fire;
 
   always_comb cw_w_fire = w_fire && w_q.size() > 0 && w_q[0].source == SrcCmap;
+  always_comb iw_w_fire = w_fire && w_q.size() > 0 && w_q[0].source == SrcMask;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_clear) begin
       cw_on_w <= 0;
+      iw_on_w <= 0;
       unwind_prev <= 1'b0;
     end else begin
       cw_on_w <= cw_on_w + (cmap_pop ? 1 : 0) - (cw_w_fire ? 1 : 0);
+      iw_on_w <= iw_on_w + (mask_pop ? 1 : 0) - (iw_w_fire ? 1 : 0);
       unwind_prev <= unwind;
     end
   end
@@ -385,12 +445,16 @@ module anm_axi_wr_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n || job_clear) begin
       cw_stream.delete();
+      iw_stream.delete();
     end else begin
       if (cw_data_fire) cw_stream.push_back(cw_data);
+      if (iw_data_fire) iw_stream.push_back(iw_data);
       if (unwind && !unwind_prev) begin
         while (cw_stream.size() > owed_cmap + cw_on_w) void'(cw_stream.pop_back());
+        while (iw_stream.size() > owed_mask + iw_on_w) void'(iw_stream.pop_back());
       end
       if (cw_w_fire && cw_stream.size() > 0) void'(cw_stream.pop_front());
+      if (iw_w_fire && iw_stream.size() > 0) void'(iw_stream.pop_front());
     end
   end
 
@@ -408,6 +472,7 @@ module anm_axi_wr_chk #(
       exp_cw_ack <= 1'b0;
       exp_gw_ack <= 1'b0;
       exp_map_ack <= 1'b0;
+      exp_iw_ack <= 1'b0;
       exp_err <= 1'b0;
     end else begin
       if (grant_any) begin
@@ -427,12 +492,14 @@ module anm_axi_wr_chk #(
       exp_cw_ack <= b_fire && b_q.size() > 0 && b_q[0].source == SrcCmap && b_q[0].req_last;
       exp_gw_ack <= b_fire && b_q.size() > 0 && b_q[0].source == SrcGather && b_q[0].req_last;
       exp_map_ack <= b_fire && b_q.size() > 0 && b_q[0].source == SrcMap && b_q[0].req_last;
+      exp_iw_ack <= b_fire && b_q.size() > 0 && b_q[0].source == SrcMask && b_q[0].req_last;
       exp_err <= b_fire && b_q.size() > 0 && m_axi_bresp != `ANM_RESP_OKAY;
       if (b_fire && b_q.size() > 0) begin
         exp_resp <= m_axi_bresp;
         exp_addr <= b_q[0].addr;
-        exp_source <= (b_q[0].source == SrcCmap) ? `ANM_ERR_SRC_CM_WR :
-            ((b_q[0].source == SrcGather) ? `ANM_ERR_SRC_GATHER : `ANM_ERR_SRC_MAP);
+        exp_source <= (b_q[0].source == SrcMask) ? `ANM_ERR_SRC_MASK :
+            ((b_q[0].source == SrcCmap) ? `ANM_ERR_SRC_CM_WR :
+            ((b_q[0].source == SrcGather) ? `ANM_ERR_SRC_GATHER : `ANM_ERR_SRC_MAP));
         void'(b_q.pop_front());
       end
     end
@@ -445,11 +512,15 @@ module anm_axi_wr_chk #(
       cw_acked <= 0;
       gw_taken <= 0;
       gw_acked <= 0;
+      iw_taken <= 0;
+      iw_acked <= 0;
     end else begin
       cw_taken <= cw_taken + (cw_req_fire ? 1 : 0);
       cw_acked <= cw_acked + (cw_ack ? 1 : 0);
       gw_taken <= gw_taken + (gw_req_fire ? 1 : 0);
       gw_acked <= gw_acked + (gw_ack ? 1 : 0);
+      iw_taken <= iw_taken + (iw_req_fire ? 1 : 0);
+      iw_acked <= iw_acked + (iw_ack ? 1 : 0);
     end
   end
 
@@ -466,24 +537,31 @@ module anm_axi_wr_chk #(
                       cmap_strobe(
       w_q[0].words
   ) : {`ANM_STRB_W{1'b1}}))
-  else $error("gather or clutter strobes wrong");
+  else $error("gather, clutter or mask strobes wrong");
 
   a_cw_data :
   assert property (@(posedge clk) disable iff (!rst_n) w_fire && w_q.size() > 0 &&
       w_q[0].source == SrcCmap |-> cw_stream.size() > 0 && m_axi_wdata == cw_stream[0])
   else $error("clutter beat lost, duplicated or reordered on W");
 
+  a_iw_data :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && w_q.size() > 0 &&
+      w_q[0].source == SrcMask |-> iw_stream.size() > 0 && m_axi_wdata == iw_stream[0])
+  else $error("mask beat lost, duplicated or reordered on W");
+
   a_acks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cw_ack == exp_cw_ack && gw_ack == exp_gw_ack && map_row_ack == exp_map_ack)
+      cw_ack == exp_cw_ack && gw_ack == exp_gw_ack && map_row_ack == exp_map_ack &&
+      iw_ack == exp_iw_ack)
   else $error("request acknowledged out of step with the B of its last burst");
 
   // An acknowledgement leaves the cycle after the last response, when the
   // master may already be idle
   a_requests_acked :
   assert property (@(posedge clk) disable iff (!rst_n || unwound) idle && !unwind && !job_clear |->
-      cw_acked + int'(cw_ack) == cw_taken && gw_acked + int'(gw_ack) == gw_taken)
-  else $error("idle with clutter or gather requests not acknowledged");
+      cw_acked + int'(cw_ack) == cw_taken && gw_acked + int'(gw_ack) == gw_taken &&
+      iw_acked + int'(iw_ack) == iw_taken)
+  else $error("idle with clutter, gather or mask requests not acknowledged");
 
   a_err_report :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid == exp_err &&
@@ -515,7 +593,8 @@ module anm_axi_wr_chk #(
 endmodule
 
 bind anm_axi_wr anm_axi_wr_chk #(
-    .MAX_OUTSTANDING(MAX_OUTSTANDING)
+    .MAX_OUTSTANDING(MAX_OUTSTANDING),
+    .MASK_BUF_BEATS (MASK_BUF_BEATS)
 ) u_anm_axi_wr_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -543,6 +622,14 @@ bind anm_axi_wr anm_axi_wr_chk #(
     .cw_data_ready    (cw_data_ready),
     .cw_data          (cw_data),
     .cw_ack           (cw_ack),
+    .iw_req_valid     (iw_req_valid),
+    .iw_req_ready     (iw_req_ready),
+    .iw_req_addr      (iw_req_addr),
+    .iw_req_beats     (iw_req_beats),
+    .iw_data_valid    (iw_data_valid),
+    .iw_data_ready    (iw_data_ready),
+    .iw_data          (iw_data),
+    .iw_ack           (iw_ack),
     .map_row_ack      (map_row_ack),
     .m_axi_awvalid    (m_axi_awvalid),
     .m_axi_awready    (m_axi_awready),
@@ -571,14 +658,17 @@ bind anm_axi_wr anm_axi_wr_chk #(
     .grant_map        (grant_map),
     .grant_gather     (grant_gather),
     .grant_cmap       (grant_cmap),
+    .grant_mask       (grant_mask),
     .grant_beats      (grant_beats),
     .grant_addr       (grant_addr),
     .map_last         (sm_last),
-    .want             ({want_cmap, want_gather, want_map}),
+    .want             ({want_mask, want_cmap, want_gather, want_map}),
     .map_pop          (mb_pop),
     .gather_pop       (gb_pop),
     .cmap_pop         (cb_pop),
+    .mask_pop         (ib_pop),
     .map_count        (6'(mb_count)),
     .gather_count     (6'(gb_count)),
-    .cmap_count       (6'(cb_count))
+    .cmap_count       (6'(cb_count)),
+    .mask_count       (6'(ib_count))
 );

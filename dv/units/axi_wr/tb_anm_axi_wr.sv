@@ -25,6 +25,10 @@ module tb_anm_axi_wr;
   localparam int SrcMap = 0;
   localparam int SrcGather = 1;
   localparam int SrcClutter = 2;
+  localparam int SrcMask = 3;
+  localparam int Sources = 4;
+  localparam int MaskBeats = `ANM_IF_MASK_BEATS;
+  localparam int MaskBytes = `ANM_IF_MASK_BYTES;
 
   localparam int ModeNormal = 0;
   localparam int ModeError = 1;
@@ -35,6 +39,7 @@ module tb_anm_axi_wr;
   localparam logic [39:0] MapRegion = 40'h01_0000_0000;
   localparam logic [39:0] GatherRegion = 40'h20_0000_0000;
   localparam logic [39:0] ClutterRegion = 40'h30_0000_0000;
+  localparam logic [39:0] MaskRegion = 40'h40_0000_0000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -72,6 +77,16 @@ module tb_anm_axi_wr;
   wire                        cw_data_ready;
   logic [    `ANM_DATA_W-1:0] cw_data = '0;
   wire                        cw_ack;
+  logic                       iw_req_offer = 1'b0;
+  wire                        iw_req_valid = iw_req_offer && !unwind;
+  wire                        iw_req_ready;
+  logic [    `ANM_ADDR_W-1:0] iw_req_addr = '0;
+  logic [   `ANM_BEATS_W-1:0] iw_req_beats = '0;
+  logic                       iw_data_offer = 1'b0;
+  wire                        iw_data_valid = iw_data_offer && !unwind;
+  wire                        iw_data_ready;
+  logic [    `ANM_DATA_W-1:0] iw_data = '0;
+  wire                        iw_ack;
   wire                        awvalid;
   logic                       awready = 1'b0;
   wire  [      `ANM_ID_W-1:0] awid;
@@ -126,6 +141,14 @@ module tb_anm_axi_wr;
       .cw_data_ready    (cw_data_ready),
       .cw_data          (cw_data),
       .cw_ack           (cw_ack),
+      .iw_req_valid     (iw_req_valid),
+      .iw_req_ready     (iw_req_ready),
+      .iw_req_addr      (iw_req_addr),
+      .iw_req_beats     (iw_req_beats),
+      .iw_data_valid    (iw_data_valid),
+      .iw_data_ready    (iw_data_ready),
+      .iw_data          (iw_data),
+      .iw_ack           (iw_ack),
       .m_axi_awvalid    (awvalid),
       .m_axi_awready    (awready),
       .m_axi_awid       (awid),
@@ -186,6 +209,7 @@ module tb_anm_axi_wr;
   function automatic logic [`ANM_ERR_SRC_W-1:0] source_code(int source);
     if (source == SrcMap) return `ANM_ERR_SRC_MAP;
     if (source == SrcGather) return `ANM_ERR_SRC_GATHER;
+    if (source == SrcMask) return `ANM_ERR_SRC_MASK;
     return `ANM_ERR_SRC_CM_WR;
   endfunction
 
@@ -211,9 +235,9 @@ module tb_anm_axi_wr;
     logic [31:0] word;
   } map_word_t;
 
-  beat_t src_beats[3][$];
-  burst_t src_bursts[3][$];
-  int req_bursts[3][$];
+  beat_t src_beats[Sources][$];
+  burst_t src_bursts[Sources][$];
+  int req_bursts[Sources][$];
   map_word_t map_expect[$];
   logic [255:0] exp_data[logic [39:0]];
   logic [31:0] exp_strb[logic [39:0]];
@@ -236,6 +260,8 @@ module tb_anm_axi_wr;
   req_in_t cw_in[$];
   logic [255:0] gw_beats_in[$];
   logic [255:0] cw_beats_in[$];
+  req_in_t iw_in[$];
+  logic [255:0] iw_beats_in[$];
 
   // Reference split of a write run: cut at every page boundary, then into
   // bursts of 16 beats from the start of each piece
@@ -362,6 +388,25 @@ module tb_anm_axi_wr;
     end
   endfunction
 
+  // Mask writes, two beats a look at 64-byte steps. The writer takes any
+  // beat address, so a base just short of a page end makes them cross 4 KB.
+  function automatic void build_mask(int masks, logic [39:0] mask_base);
+    for (int l = 0; l < masks; l++) begin
+      logic [255:0] data[$];
+      logic [31:0] strb[$];
+      int need[$];
+      logic [39:0] addr = mask_base + 40'(MaskBytes * l);
+      for (int b = 0; b < MaskBeats; b++) begin
+        data.push_back(random_beat());
+        strb.push_back('1);
+        need.push_back(iw_beats_in.size() + 1);
+        iw_beats_in.push_back(data[b]);
+      end
+      iw_in.push_back('{addr: addr, beats: MaskBeats, last_words: 3'd0});
+      add_run(SrcMask, addr, data, strb, need);
+    end
+  endfunction
+
   // Job word, with random values in the fields the writer does not use
   function automatic logic [`ANM_JOB_W-1:0] make_job(int looks, int range, int doppler, int td,
                                                      int gd, logic [39:0] map_base[4]);
@@ -381,6 +426,7 @@ module tb_anm_axi_wr;
   int map_stall = 20;
   int gw_stall = 20;
   int cw_stall = 20;
+  int iw_stall = 20;
   int aw_stall = 20;
   int w_stall = 20;
   int b_stall = 20;
@@ -399,6 +445,9 @@ module tb_anm_axi_wr;
   int cw_req_taken = 0;
   int cw_data_taken = 0;
   int cw_data_allowed = 0;
+  int iw_req_taken = 0;
+  int iw_data_taken = 0;
+  int iw_data_allowed = 0;
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
@@ -499,6 +548,44 @@ module tb_anm_axi_wr;
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      iw_req_offer  <= 1'b0;
+      iw_data_offer <= 1'b0;
+      iw_req_taken = 0;
+      iw_data_taken = 0;
+      iw_data_allowed = 0;
+    end else begin
+      if (iw_req_valid && iw_req_ready) begin
+        iw_data_allowed += iw_in[iw_req_taken].beats;
+        iw_req_taken++;
+      end
+      if (iw_data_valid && iw_data_ready) iw_data_taken++;
+      if (unwind) begin
+        iw_req_offer  <= 1'b0;
+        iw_data_offer <= 1'b0;
+      end else begin
+        if (!iw_req_offer || iw_req_ready) begin
+          if (sources_on && iw_req_taken < iw_in.size() && !chance(iw_stall)) begin
+            iw_req_offer <= 1'b1;
+            iw_req_addr  <= iw_in[iw_req_taken].addr;
+            iw_req_beats <= `ANM_BEATS_W'(iw_in[iw_req_taken].beats);
+          end else begin
+            iw_req_offer <= 1'b0;
+          end
+        end
+        if (!iw_data_offer || iw_data_ready) begin
+          if (sources_on && iw_data_taken < iw_data_allowed && !chance(iw_stall)) begin
+            iw_data_offer <= 1'b1;
+            iw_data       <= iw_beats_in[iw_data_taken];
+          end else begin
+            iw_data_offer <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Slave and scoreboard state
   typedef struct packed {
     int          source;
@@ -526,9 +613,9 @@ module tb_anm_axi_wr;
   aw_entry_t aw_q[$];
   w_entry_t w_q[$];
   b_entry_t b_q[$];
-  int next_burst[3];
-  int req_resps[3][$];
-  int acks[3];
+  int next_burst[Sources];
+  int req_resps[Sources][$];
+  int acks[Sources];
   int aw_count = 0;
   int b_count = 0;
   logic [255:0] act_data[logic [39:0]];
@@ -557,17 +644,17 @@ module tb_anm_axi_wr;
 
   // Source units taken before the unwind
   bit unwinding = 1'b0;
-  int held[3];
+  int held[Sources];
   int aw_in_unwind = 0;
 
   // Coverage of the stimulus, checked at the end
   int total_beats = 0;
-  int beats_of[3] = '{0, 0, 0};
-  int crossing_bursts[3] = '{0, 0, 0};
-  int partial_beats[3] = '{0, 0, 0};
+  int beats_of[Sources] = '{0, 0, 0, 0};
+  int crossing_bursts[Sources] = '{0, 0, 0, 0};
+  int partial_beats[Sources] = '{0, 0, 0, 0};
   int early_w = 0;
   int max_outstanding = 0;
-  int errors_by_source[3] = '{0, 0, 0};
+  int errors_by_source[Sources] = '{0, 0, 0, 0};
   int errors_by_resp[4] = '{0, 0, 0, 0};
   int open_unwinds = 0;
   int held_dropped = 0;
@@ -577,7 +664,7 @@ module tb_anm_axi_wr;
     aw_q.delete();
     w_q.delete();
     b_q.delete();
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < Sources; s++) begin
       next_burst[s] = 0;
       req_resps[s].delete();
       acks[s] = 0;
@@ -641,8 +728,8 @@ module tb_anm_axi_wr;
       // readies only from the first edge in reset
       check(!awvalid && !wvalid && !bready, "AXI write port quiet in reset");
       if (in_reset) begin
-        check(!map_ready && !gw_req_ready && !gw_data_ready && !cw_req_ready && !cw_data_ready,
-              "source ports refuse transfers in reset");
+        check(!map_ready && !gw_req_ready && !gw_data_ready && !cw_req_ready && !cw_data_ready &&
+                !iw_req_ready && !iw_data_ready, "source ports refuse transfers in reset");
       end
       awready <= 1'b0;
       wready  <= 1'b0;
@@ -659,9 +746,12 @@ module tb_anm_axi_wr;
               gw_data_ready,
               cw_req_ready,
               cw_data_ready,
+              iw_req_ready,
+              iw_data_ready,
               map_row_ack,
               gw_ack,
               cw_ack,
+              iw_ack,
               err_valid,
               idle
             }
@@ -689,7 +779,7 @@ module tb_anm_axi_wr;
         check((awaddr % 40'(PageBytes)) + 40'(beats * BeatBytes) <= 40'(PageBytes), $sformatf(
               "AW at %h len %0d crosses 4 KB", awaddr, beats));
         a = '{source: -1, index: 0, addr: awaddr, beats: beats, taken: 0, resp: RespOkay};
-        for (int s = 0; s < 3; s++) begin
+        for (int s = 0; s < Sources; s++) begin
           if (a.source < 0 && next_burst[s] < src_bursts[s].size() &&
               src_bursts[s][next_burst[s]].addr == awaddr) begin
             a.source = s;
@@ -803,11 +893,12 @@ module tb_anm_axi_wr;
 
       // Acknowledges once per request, in order, when every response is in
       if (!unwinding && !job_clear) begin
-        bit ack[3];
+        bit ack[Sources];
         ack[SrcMap] = map_row_ack;
         ack[SrcGather] = gw_ack;
         ack[SrcClutter] = cw_ack;
-        for (int s = 0; s < 3; s++) begin
+        ack[SrcMask] = iw_ack;
+        for (int s = 0; s < Sources; s++) begin
           if (ack[s]) begin
             int k;
             k = acks[s];
@@ -846,6 +937,7 @@ module tb_anm_axi_wr;
     int records;
     int clutter_range;
     int clutter_rows;
+    int masks;
     int mode;
     bit near_top;
   } job_t;
@@ -861,6 +953,7 @@ module tb_anm_axi_wr;
     j.records = records;
     j.clutter_range = clutter_range;
     j.clutter_rows = clutter_rows;
+    j.masks = looks;
     j.mode = ModeNormal;
     j.near_top = 1'b0;
     return j;
@@ -880,6 +973,7 @@ module tb_anm_axi_wr;
     j.records = $urandom_range(0, 6);
     j.clutter_range = $urandom_range(1, 200);
     j.clutter_rows = $urandom_range(0, 2);
+    j.masks = $urandom_range(0, j.looks);
     j.mode = ModeNormal;
     j.near_top = 1'b0;
     // Keep each job to a few thousand beats
@@ -902,7 +996,8 @@ module tb_anm_axi_wr;
     logic [39:0] cout[4];
     logic [39:0] snap_base;
     logic [39:0] rec_base;
-    for (int s = 0; s < 3; s++) begin
+    logic [39:0] mask_base;
+    for (int s = 0; s < Sources; s++) begin
       src_beats[s].delete();
       src_bursts[s].delete();
       req_bursts[s].delete();
@@ -915,6 +1010,8 @@ module tb_anm_axi_wr;
     cw_in.delete();
     gw_beats_in.delete();
     cw_beats_in.delete();
+    iw_in.delete();
+    iw_beats_in.delete();
     for (int l = 0; l < 4; l++) begin
       map_base[l] = MapRegion + 40'(l) * 40'h10_0000 + random_offset();
       cout[l] = ClutterRegion + 40'(l) * 40'h10_0000 + random_offset();
@@ -923,14 +1020,17 @@ module tb_anm_axi_wr;
     if (j.near_top) map_base[0] = 40'hFF_FFFF_F7E0;
     snap_base = GatherRegion + random_offset();
     rec_base  = GatherRegion + 40'h100_0000 + random_offset();
+    mask_base = MaskRegion + (chance(50) ? 40'(PageBytes - BeatBytes * $urandom_range(1, 3)) :
+                              40'(MaskBytes * $urandom_range(0, 63)));
     build_map(j.looks, j.range, j.doppler, j.td, j.gd, map_base);
     build_gather(j.looks, j.records, snap_base, rec_base);
     build_clutter(j.looks, j.clutter_range, j.clutter_rows, cout);
+    build_mask(j.masks, mask_base);
     job_cfg = make_job(j.looks, j.range, j.doppler, j.td, j.gd, map_base);
   endtask
 
   function automatic bit all_issued();
-    for (int s = 0; s < 3; s++) if (next_burst[s] != src_bursts[s].size()) return 1'b0;
+    for (int s = 0; s < Sources; s++) if (next_burst[s] != src_bursts[s].size()) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -938,7 +1038,9 @@ module tb_anm_axi_wr;
     return map_taken == map_in.size() && gw_data_taken == gw_beats_in.size() &&
         cw_data_taken == cw_beats_in.size() && acks[SrcMap] == req_bursts[SrcMap].size() &&
         acks[SrcGather] == req_bursts[SrcGather].size() &&
-        acks[SrcClutter] == req_bursts[SrcClutter].size() && all_issued() && aw_q.size() == 0 &&
+        acks[SrcClutter] == req_bursts[SrcClutter].size() &&
+        iw_data_taken == iw_beats_in.size() && acks[SrcMask] == req_bursts[SrcMask].size() &&
+        all_issued() && aw_q.size() == 0 &&
         w_q.size() == 0 && b_q.size() == 0 && !bvalid && idle;
   endfunction
 
@@ -1005,6 +1107,7 @@ module tb_anm_axi_wr;
     held[SrcMap] = map_taken;
     held[SrcGather] = gw_data_taken;
     held[SrcClutter] = cw_data_taken;
+    held[SrcMask] = iw_data_taken;
     unwinding = 1'b1;
     unwind = 1'b1;
     fail_next_b = fail_later;
@@ -1021,7 +1124,7 @@ module tb_anm_axi_wr;
     check(drained(), $sformatf("%s: stays drained", name));
     check(first_err_valid == (err_reports > 0), $sformatf(
           "%s: error reported when one was given", name));
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < Sources; s++) begin
       for (int k = next_burst[s]; k < src_bursts[s].size(); k++) begin
         burst_t e;
         e = src_bursts[s][k];
@@ -1083,15 +1186,16 @@ module tb_anm_axi_wr;
       end
       default: ;
     endcase
-    $display("MARK %s: L=%0d R=%0d D=%0d W=%0d records=%0d clutter %0dx%0d, %0d beats", name,
-             j.looks, j.range, j.doppler, (j.td + j.gd > 1) ? j.td + j.gd : 1, j.records,
-             j.clutter_range, j.clutter_rows, total_beats - start_beats);
+    $display("MARK %s: L=%0d R=%0d D=%0d W=%0d records=%0d clutter %0dx%0d masks=%0d, %0d beats",
+             name, j.looks, j.range, j.doppler, (j.td + j.gd > 1) ? j.td + j.gd : 1, j.records,
+             j.clutter_range, j.clutter_rows, j.masks, total_beats - start_beats);
   endtask
 
   task automatic set_timing(int stall, int lat_min, int lat_max);
     map_stall = stall;
     gw_stall  = stall;
     cw_stall  = stall;
+    iw_stall  = stall;
     aw_stall  = stall;
     w_stall   = stall;
     b_stall   = stall;
@@ -1162,6 +1266,11 @@ module tb_anm_axi_wr;
     set_timing(0, 60, 120);
     plan_errors(SrcGather, 1, `ANM_RESP_EXOKAY, SrcClutter, 1, `ANM_RESP_EXOKAY);
     run_job("gather EXOKAY, slow responses", j);
+    set_timing(15, 1, 30);
+    plan_errors(SrcMask, 0, `ANM_RESP_SLVERR, -1, 0, `ANM_RESP_OKAY);
+    run_job("mask SLVERR", j);
+    plan_errors(SrcMask, 1, `ANM_RESP_DECERR, SrcClutter, 3, `ANM_RESP_SLVERR);
+    run_job("mask DECERR", j);
     plan_errors(-1, 0, `ANM_RESP_OKAY, -1, 0, `ANM_RESP_OKAY);
 
     // Unwind with writes open, without and with an error while unwinding
@@ -1186,7 +1295,7 @@ module tb_anm_axi_wr;
     run_job_reset(j);
 
     check(total_beats >= 5000, $sformatf("%0d W beats in all", total_beats));
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < Sources; s++) begin
       check(crossing_bursts[s] > 0, $sformatf("source %0d met a run crossing 4 KB", s));
       check(errors_by_source[s] > 0, $sformatf("source %0d met a captured error", s));
     end
@@ -1197,11 +1306,11 @@ module tb_anm_axi_wr;
         "every error response met");
     check(second_errors > 0, "a second error response met");
     check(open_unwinds > 0, "unwind with writes open");
-    $display("MARK %0d beats (map %0d, gather %0d, clutter %0d), %0d early W beats", total_beats,
-             beats_of[0], beats_of[1], beats_of[2], early_w);
-    $display("MARK crossing bursts %0d/%0d/%0d, partial beats %0d/%0d, max outstanding %0d",
-             crossing_bursts[0], crossing_bursts[1], crossing_bursts[2], partial_beats[0],
-             partial_beats[2], max_outstanding);
+    $display("MARK %0d beats (map %0d, gather %0d, clutter %0d, mask %0d), %0d early W beats",
+             total_beats, beats_of[0], beats_of[1], beats_of[2], beats_of[3], early_w);
+    $display("MARK crossing bursts %0d/%0d/%0d/%0d, partial beats %0d/%0d, max outstanding %0d",
+             crossing_bursts[0], crossing_bursts[1], crossing_bursts[2], crossing_bursts[3],
+             partial_beats[0], partial_beats[2], max_outstanding);
     $display("MARK %0d AW in unwind, %0d held bursts without AW dropped at unwind", aw_in_unwind,
              held_dropped);
     $display("MARK %0d later error responses, %0d reports of them, %0d unwinds with writes open",
