@@ -4,8 +4,10 @@
 // window per look, and rank its training cells to give the k'-th smallest
 // value and the sum of the k' smallest, with n and k' for decide. The 2D
 // estimators also rank the Doppler words of the CUT column, which a sorting
-// network orders while the window steps. The bundle waits at the output, where
-// it is narrow, to meet the winsum bundle at the fixed cell latency.
+// network orders while the window steps. A blanked lead cell enters its
+// look's window as a cell outside the map would, and a running count of the
+// blanked arm cells gives each look its own n. The bundle waits at the output,
+// where it is narrow, to meet the winsum bundle at the fixed cell latency.
 
 `include "anm_defs.vh"
 
@@ -32,6 +34,7 @@ module anm_os #(
     input  wire [                   `ANM_COL_W-1:0] sc_lead_col,
     input  wire                                     sc_lead_valid,
     input  wire [              `ANM_LOOK_BUS_W-1:0] sc_lead_data,
+    input  wire [               `ANM_MAX_LOOKS-1:0] sc_lead_blank,
     input  wire [              `ANM_SCAN_BUS_W-1:0] sc_col_data,
     input  wire [                   `ANM_SLOTS-1:0] sc_arm_a_mask,
     input  wire [                   `ANM_SLOTS-1:0] sc_arm_b_mask,
@@ -53,6 +56,7 @@ module anm_os #(
   localparam REL_W = COL_W + 1;
   localparam ROWS = `ANM_SLOTS;
   localparam KEY_W = WORD_W + 1;
+  localparam AGE_W = 7;
 
   // Tags are columns modulo 128, which tells apart every cell of a span of at
   // most 73
@@ -81,6 +85,9 @@ module anm_os #(
   reg  [       COL_W-1:0] lag_end_reg;
   reg  [       CNT_W-1:0] arm_max_reg;
   reg  [         T_W-1:0] doppler_count_reg;
+  reg  [       AGE_W-1:0] lead_out_age_reg;
+  reg  [       AGE_W-1:0] lag_in_age_reg;
+  reg  [       AGE_W-1:0] lag_out_age_reg;
 
   wire [             5:0] job_tr = job_cfg[`ANM_JOB_TR];
   wire [             2:0] job_gr = job_cfg[`ANM_JOB_GR];
@@ -103,6 +110,9 @@ module anm_os #(
       lag_end_reg       <= {COL_W{1'b0}};
       arm_max_reg       <= {CNT_W{1'b0}};
       doppler_count_reg <= {T_W{1'b0}};
+      lead_out_age_reg  <= {AGE_W{1'b0}};
+      lag_in_age_reg    <= {AGE_W{1'b0}};
+      lag_out_age_reg   <= {AGE_W{1'b0}};
     end else if (job_clear) begin
       span_reg          <= (job_tr_tag << 1) + (job_gr_tag << 1) + 7'd1;
       train_end_reg     <= job_tr_tag;
@@ -112,6 +122,9 @@ module anm_os #(
       lag_end_reg       <= {1'b0, job_range} - 11'd1 + job_tr_col;
       arm_max_reg       <= {1'b0, job_tr};
       doppler_count_reg <= job_two_d ? {job_td, 1'b0} : {T_W{1'b0}};
+      lead_out_age_reg  <= job_tr_tag - 7'd1;
+      lag_in_age_reg    <= job_tr_tag + (job_gr_tag << 1);
+      lag_out_age_reg   <= (job_tr_tag << 1) + (job_gr_tag << 1);
     end
   end
 
@@ -132,10 +145,61 @@ module anm_os #(
   // Stage 1: scan inputs
   reg              s1_valid_reg;
   reg [LEAD_W-1:0] s1_lead_reg;
+  reg [ LOOKS-1:0] s1_blank_reg;
 
   always @(posedge clk) begin
     if (sc_valid) begin
-      s1_lead_reg <= {sc_first, sc_lead_valid, sc_lead_col, sc_lead_data};
+      s1_lead_reg  <= {sc_first, sc_lead_valid, sc_lead_col, sc_lead_data};
+      s1_blank_reg <= sc_lead_valid ? sc_lead_blank : {LOOKS{1'b0}};
+    end
+  end
+
+  // Blanked cells in the arms after each step, ready in stage 2. We keep the
+  // flags of the last span of lead cells per look and count those at ages 0
+  // to Tr-1 (leading arm) and Tr+2Gr+1 to 2Tr+2Gr (lagging arm). Each step
+  // adds the new cell and the cell entering the lagging arm and drops the
+  // cells leaving both arms, read at ages fixed for the job.
+  localparam HISTORY = 2 * MAX_TR + 2 * MAX_GR + 1;
+
+  wire                      s1_first = s1_lead_reg[LEAD_W-1];
+  reg     [    HISTORY-1:0] blank_history_reg                [0:LOOKS-1];
+  reg     [LOOKS*CNT_W-1:0] blank_count;
+  reg     [      LOOKS-1:0] blank_lead_out;
+  reg     [      LOOKS-1:0] blank_lag_in;
+  reg     [      LOOKS-1:0] blank_lag_out;
+  integer                   item;
+  integer                   age;
+
+  always @* begin
+    blank_lead_out = {LOOKS{1'b0}};
+    blank_lag_in   = {LOOKS{1'b0}};
+    blank_lag_out  = {LOOKS{1'b0}};
+    for (item = 0; item < LOOKS; item = item + 1) begin
+      for (age = 0; age < HISTORY; age = age + 1) begin
+        if (lead_out_age_reg == age[AGE_W-1:0]) begin
+          blank_lead_out[item] = blank_history_reg[item][age];
+        end
+        if (lag_in_age_reg == age[AGE_W-1:0]) begin
+          blank_lag_in[item] = blank_history_reg[item][age];
+        end
+        if (lag_out_age_reg == age[AGE_W-1:0]) begin
+          blank_lag_out[item] = blank_history_reg[item][age];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      for (item = 0; item < LOOKS; item = item + 1) begin
+        blank_history_reg[item] <= s1_first ? {{(HISTORY - 1) {1'b0}}, s1_blank_reg[item]} :
+            {blank_history_reg[item][HISTORY-2:0], s1_blank_reg[item]};
+        blank_count[item*CNT_W+:CNT_W] <= s1_first ? {{(CNT_W - 1) {1'b0}}, s1_blank_reg[item]} :
+            blank_count[item*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, s1_blank_reg[item]} +
+            {{(CNT_W - 1) {1'b0}}, blank_lag_in[item]} -
+            {{(CNT_W - 1) {1'b0}}, blank_lead_out[item]} -
+            {{(CNT_W - 1) {1'b0}}, blank_lag_out[item]};
+      end
     end
   end
 
@@ -147,9 +211,12 @@ module anm_os #(
   reg               s2_cut_reg;
   reg  [ REL_W-1:0] s2_lead_rel_reg;
   reg  [ REL_W-1:0] s2_lag_rel_reg;
+  reg  [ LOOKS-1:0] s2_use_reg;
 
+  // A look's window takes the lead cell only where it is unblanked
   always @(posedge clk) begin
     s2_lead_reg     <= s1_lead_reg;
+    s2_use_reg      <= {LOOKS{s1_lead_reg[BUS_W+COL_W]}} & ~s1_blank_reg;
     s2_cut_reg      <= (s1_col >= cut_start_reg);
     s2_lead_rel_reg <= {1'b0, s1_col} - {1'b0, lead_start_reg};
     s2_lag_rel_reg  <= {1'b0, lag_end_reg} - {1'b0, s1_col};
@@ -171,44 +238,51 @@ module anm_os #(
   reg s3_valid_reg;
   reg [TAG_W-1:0] s3_tag_reg;
   reg s3_cut_reg;
-  reg [CNT_W-1:0] s3_n_reg;
-  reg [CNT_W-1:0] s3_range_n_reg;
-  reg [INDEX_W-1:0] s3_index_reg;
+  reg [CNT_W-1:0] s3_n_reg[0:LOOKS-1];
+  reg [CNT_W-1:0] s3_range_n_reg[0:LOOKS-1];
+  reg [INDEX_W-1:0] s3_index_reg[0:LOOKS-1];
 
   always @(posedge clk) begin
     s3_tag_reg <= s2_tag;
     s3_cut_reg <= s2_cut_reg;
-    s3_n_reg <= s2_lead_count + s2_lag_count + s2_count;
-    s3_range_n_reg <= s2_lead_count + s2_lag_count;
-    s3_index_reg   <= s2_lead_count[INDEX_W-1:0] + s2_lag_count[INDEX_W-1:0] +
-        s2_count[INDEX_W-1:0] - one_index;
+    for (item = 0; item < LOOKS; item = item + 1) begin
+      s3_n_reg[item] <= s2_lead_count + s2_lag_count + s2_count - blank_count[item*CNT_W+:CNT_W];
+      s3_range_n_reg[item] <= s2_lead_count + s2_lag_count - blank_count[item*CNT_W+:CNT_W];
+      s3_index_reg[item] <= s2_lead_count[INDEX_W-1:0] + s2_lag_count[INDEX_W-1:0] +
+          s2_count[INDEX_W-1:0] - blank_count[item*CNT_W+:INDEX_W] - one_index;
+    end
   end
 
-  // Stage 4: k' lookup. The table is not a power of two long, so the read
-  // decodes the entries it has rather than index past the end.
-  reg     [CNT_W-1:0] kp_read;
+  // Stage 4: k' lookup, one read a look. The table is not a power of two
+  // long, so the read decodes the entries it has rather than index past the
+  // end.
+  reg     [CNT_W-1:0] kp_read[0:LOOKS-1];
   integer             entry;
 
   always @* begin
-    kp_read = {CNT_W{1'b0}};
-    for (entry = 0; entry < N_MAX; entry = entry + 1) begin
-      if ({{(32 - INDEX_W) {1'b0}}, s3_index_reg} == entry) begin
-        kp_read = kp_table_reg[entry];
+    for (item = 0; item < LOOKS; item = item + 1) begin
+      kp_read[item] = {CNT_W{1'b0}};
+      for (entry = 0; entry < N_MAX; entry = entry + 1) begin
+        if ({{(32 - INDEX_W) {1'b0}}, s3_index_reg[item]} == entry) begin
+          kp_read[item] = kp_table_reg[entry];
+        end
       end
     end
   end
 
   reg             s4_valid_reg;
   reg [TAG_W-1:0] s4_tag_reg;
-  reg [CNT_W-1:0] s4_n_reg;
-  reg [CNT_W-1:0] s4_range_n_reg;
-  reg [CNT_W-1:0] s4_kp_reg;
+  reg [CNT_W-1:0] s4_n_reg      [0:LOOKS-1];
+  reg [CNT_W-1:0] s4_range_n_reg[0:LOOKS-1];
+  reg [CNT_W-1:0] s4_kp_reg     [0:LOOKS-1];
 
   always @(posedge clk) begin
-    s4_tag_reg     <= s3_tag_reg;
-    s4_n_reg       <= s3_n_reg;
-    s4_range_n_reg <= s3_range_n_reg;
-    s4_kp_reg      <= (s3_n_reg == {CNT_W{1'b0}}) ? {CNT_W{1'b0}} : kp_read;
+    s4_tag_reg <= s3_tag_reg;
+    for (item = 0; item < LOOKS; item = item + 1) begin
+      s4_n_reg[item]       <= s3_n_reg[item];
+      s4_range_n_reg[item] <= s3_range_n_reg[item];
+      s4_kp_reg[item]      <= (s3_n_reg[item] == {CNT_W{1'b0}}) ? {CNT_W{1'b0}} : kp_read[item];
+    end
   end
 
   always @(posedge clk) begin
@@ -229,7 +303,6 @@ module anm_os #(
   wire                   win_step = s2_valid_reg;
   wire [      BUS_W-1:0] win_data = s2_lead_reg[BUS_W-1:0];
   wire [      COL_W-1:0] win_col = s2_lead_reg[BUS_W+:COL_W];
-  wire                   win_lead_valid = s2_lead_reg[BUS_W+COL_W];
   wire                   win_first = s2_lead_reg[BUS_W+COL_W+1];
 
   // Doppler arms. Each step brings column r+1, so the CUT of the next step
@@ -286,7 +359,7 @@ module anm_os #(
           .span      (span_reg),
           .step      (win_step),
           .first     (win_first),
-          .lead_valid(win_lead_valid),
+          .lead_valid(s2_use_reg[look]),
           .col       (win_col),
           .data      (win_data[look*WORD_W+:WORD_W]),
           .value_flat(value_flat),
@@ -325,9 +398,9 @@ module anm_os #(
           .clear           (job_clear),
           .in_valid        (s4_valid_reg),
           .in_tag          (s4_tag_reg),
-          .in_n            (s4_n_reg),
-          .in_range_n      (s4_range_n_reg),
-          .in_kp           (s4_kp_reg),
+          .in_n            (s4_n_reg[look]),
+          .in_range_n      (s4_range_n_reg[look]),
+          .in_kp           (s4_kp_reg[look]),
           .in_doppler_count(doppler_count_reg),
           .train_end       (train_end_reg),
           .guard_end       (guard_end_reg),

@@ -2,7 +2,9 @@
 //
 // For every CUT of the scan we form the range arm sums U and V, the Doppler
 // arm sums A and B of the CUT column, their censored versions and counts, and
-// the fused power of rows c-1, c and c+1 at column r+1. The range sums run in
+// the fused power of rows c-1, c and c+1 at column r+1. A blanked lead cell
+// stays out of its look's range sums, and the fused power leaves out the looks
+// blanked in its own column. The range sums run in
 // one small engine per look on the lead stream, the column sums come from
 // pipelined adder trees over the slots, and both meet at a fixed latency from
 // the scan step that carries lead column r+Gr+Tr.
@@ -25,6 +27,7 @@ module anm_winsum (
     input  wire [                   `ANM_COL_W-1:0] sc_lead_col,
     input  wire                                     sc_lead_valid,
     input  wire [              `ANM_LOOK_BUS_W-1:0] sc_lead_data,
+    input  wire [               `ANM_MAX_LOOKS-1:0] sc_lead_blank,
     input  wire                                     sc_col_valid,
     input  wire [              `ANM_SCAN_BUS_W-1:0] sc_col_data,
     input  wire [                   `ANM_SLOTS-1:0] sc_arm_a_mask,
@@ -37,9 +40,11 @@ module anm_winsum (
     output reg                                      ws_row_last,
     output reg                                      ws_frame_last,
     output reg  [`ANM_MAX_LOOKS*`ANM_WS_LOOK_W-1:0] ws_look,
+    output reg  [               `ANM_MAX_LOOKS-1:0] ws_blank,
     output reg  [                 `ANM_FUSED_W-1:0] ws_fp_prev,
     output reg  [                 `ANM_FUSED_W-1:0] ws_fp_cur,
     output reg  [                 `ANM_FUSED_W-1:0] ws_fp_next,
+    output reg  [               `ANM_MAX_LOOKS-1:0] ws_fp_blank,
     output reg                                      ws_fp_valid
 );
 
@@ -48,6 +53,7 @@ module anm_winsum (
   localparam WORD_W = `ANM_POWER_W;
   localparam SLOT_W = `ANM_LOOK_BUS_W;
   localparam LEN_W = 6;
+  localparam FRONT_DEPTH = `ANM_MAX_TR + `ANM_MAX_GR - 1;
   localparam SPAN_W = 7;
 
   // Stage plan: inputs registered in stage 1, column sums of column r+1 in
@@ -69,7 +75,7 @@ module anm_winsum (
   localparam ARM_CNT_W = `ANM_DCNT_W;
   localparam ARM_W = 4 * ARM_SUM_W + 2 * ARM_CNT_W;
   localparam FP_W = `ANM_FUSED_W;
-  localparam NEIGH_W = 2 * FP_W + 2;
+  localparam NEIGH_W = 2 * FP_W + 2 + 2 * LOOKS;
 
   integer                    look;
   integer                    slot;
@@ -141,6 +147,7 @@ module anm_winsum (
   reg  [            SLOTS-1:0] p1_next_mask_reg;
   reg                          p1_prev_is_cut_reg;
   reg                          p1_next_is_cut_reg;
+  reg  [            LOOKS-1:0] p1_blank_reg;
 
   wire                         cut_in_range = (sc_lead_col >= {4'd0, span_reg});
   /* verilator lint_off UNUSEDSIGNAL */
@@ -150,14 +157,18 @@ module anm_winsum (
   reg  [LOOKS*LEAD_LOOK_W-1:0] lead_looks;
   reg  [      SLOTS*LOOKS-1:0] col_keep;
 
-  // Every look carries its own lead valid, low for a look outside the job,
-  // because one shared bit would fan out to all four range engines.
+  reg  [            LOOKS-1:0] lead_blank;
+
+  // Every look carries its own lead valid, low for a look outside the job or
+  // blanked in this column, because one shared bit would fan out to all four
+  // range engines. The word itself is kept for the CUT.
   always @* begin
     for (look = 0; look < LOOKS; look = look + 1) begin
+      lead_blank[look] = sc_lead_valid && look_en_reg[look] && sc_lead_blank[look];
       lead_looks[look*LEAD_LOOK_W+:LEAD_LOOK_W] = {
-        sc_lead_valid && look_en_reg[look],
+        sc_lead_valid && look_en_reg[look] && !sc_lead_blank[look],
         sc_lead_data[look*WORD_W+:WORD_W] <= censor_reg,
-        sc_lead_data[look*WORD_W+:WORD_W]
+        (sc_lead_valid && look_en_reg[look]) ? sc_lead_data[look*WORD_W+:WORD_W] : {WORD_W{1'b0}}
       };
     end
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
@@ -194,6 +205,50 @@ module anm_winsum (
     p1_next_mask_reg <= sc_next_mask & ~cut_slot_reg;
     p1_prev_is_cut_reg <= |(sc_prev_mask & cut_slot_reg);
     p1_next_is_cut_reg <= |(sc_next_mask & cut_slot_reg);
+    p1_blank_reg <= lead_blank;
+  end
+
+  // Blanked looks of column r+1 and of the CUT column. The flags run through
+  // their own copy of the engines' front delay in stage 1, because the column
+  // path fuses column r+1 in stage 3, long before the engines hold that cell.
+  wire             p1_first = p1_lead_reg[LEAD_CTL_W-1];
+  wire [LOOKS-1:0] blank_front;
+  reg  [LOOKS-1:0] blank_cut_reg;
+  reg  [LOOKS-1:0] p2_blank_next_reg;
+  reg  [LOOKS-1:0] p2_blank_cut_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the segment output is read
+  wire [LOOKS-1:0] blank_front_next;
+  wire [LOOKS-1:0] blank_front_tap;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  anm_winsum_delay #(
+      .WIDTH      (LOOKS),
+      .DEPTH      (FRONT_DEPTH),
+      .LEN_W      (LEN_W),
+      .ZERO_LENGTH(1)
+  ) u_blank_front (
+      .clk     (clk),
+      .step    (p1_valid_reg),
+      .clear   (p1_first),
+      .len     (len_front_reg),
+      .tap_age ({LEN_W{1'b0}}),
+      .in_data (p1_blank_reg),
+      .out_data(blank_front),
+      .out_next(blank_front_next),
+      .tap_next(blank_front_tap)
+  );
+
+  always @(posedge clk) begin
+    if (p1_valid_reg) begin
+      blank_cut_reg <= blank_front;
+    end
+  end
+
+  always @(posedge clk) begin
+    p2_blank_next_reg <= blank_front;
+    p2_blank_cut_reg  <= p1_first ? {LOOKS{1'b0}} : blank_cut_reg;
   end
 
   // Column path valid
@@ -216,7 +271,8 @@ module anm_winsum (
   reg [        FP_W-1:0] p3_next_reg;
   reg [        FP_W-1:0] p4_prev_reg;
   reg [        FP_W-1:0] p4_next_reg;
-  reg [             1:0] neigh_cut_reg[2:4];
+  reg [             1:0] neigh_cut_reg  [2:4];
+  reg [     2*LOOKS-1:0] neigh_blank_reg[3:4];
 
   always @* begin
     prev_pick = {LOOKS * WORD_W{1'b0}};
@@ -242,15 +298,17 @@ module anm_winsum (
   endfunction
 
   always @(posedge clk) begin
-    p2_prev_reg      <= prev_pick;
-    p2_next_reg      <= next_pick;
-    neigh_cut_reg[2] <= {p1_prev_is_cut_reg, p1_next_is_cut_reg};
-    p3_prev_reg      <= fuse(p2_prev_reg, look_en_reg);
-    p3_next_reg      <= fuse(p2_next_reg, look_en_reg);
-    neigh_cut_reg[3] <= neigh_cut_reg[2];
-    p4_prev_reg      <= p3_prev_reg;
-    p4_next_reg      <= p3_next_reg;
-    neigh_cut_reg[4] <= neigh_cut_reg[3];
+    p2_prev_reg        <= prev_pick;
+    p2_next_reg        <= next_pick;
+    neigh_cut_reg[2]   <= {p1_prev_is_cut_reg, p1_next_is_cut_reg};
+    p3_prev_reg        <= fuse(p2_prev_reg, look_en_reg & ~p2_blank_next_reg);
+    p3_next_reg        <= fuse(p2_next_reg, look_en_reg & ~p2_blank_next_reg);
+    neigh_cut_reg[3]   <= neigh_cut_reg[2];
+    neigh_blank_reg[3] <= {p2_blank_cut_reg, p2_blank_next_reg};
+    neigh_blank_reg[4] <= neigh_blank_reg[3];
+    p4_prev_reg        <= p3_prev_reg;
+    p4_next_reg        <= p3_next_reg;
+    neigh_cut_reg[4]   <= neigh_cut_reg[3];
   end
 
   // Doppler arms, one tree per look. Each step leaves the sums of column
@@ -305,7 +363,7 @@ module anm_winsum (
   reg [NEIGH_W-1:0] p5_neigh_reg;
 
   always @(posedge clk) begin
-    p5_neigh_reg <= {neigh_cut_reg[4], p4_next_reg, p4_prev_reg};
+    p5_neigh_reg <= {neigh_blank_reg[4], neigh_cut_reg[4], p4_next_reg, p4_prev_reg};
   end
 
   // Column results wait for the range engines
@@ -342,6 +400,18 @@ module anm_winsum (
     lead_pipe_reg[0] <= p1_lead_reg;
     for (stage = 1; stage < LEAD_DELAY; stage = stage + 1) begin
       lead_pipe_reg[stage] <= lead_pipe_reg[stage-1];
+    end
+  end
+
+  // Lead words masked for the running sums, registered apart from the lead
+  // stream so the sums take them straight from a flop
+  reg [LOOKS*WORD_W-1:0] engine_term_reg;
+
+  always @(posedge clk) begin
+    for (look = 0; look < LOOKS; look = look + 1) begin
+      engine_term_reg[look*WORD_W+:WORD_W] <=
+          lead_pipe_reg[LEAD_DELAY-2][LEAD_CTL_W+look*LEAD_LOOK_W+WORD_W+1] ?
+          lead_pipe_reg[LEAD_DELAY-2][LEAD_CTL_W+look*LEAD_LOOK_W+:WORD_W] : {WORD_W{1'b0}};
     end
   end
 
@@ -384,6 +454,7 @@ module anm_winsum (
           .tap_lag   (tap_lag_reg),
           .lag_at_cut(lag_at_cut_reg),
           .lead_data (lead[WORD_W-1:0]),
+          .lead_term (engine_term_reg[g*WORD_W+:WORD_W]),
           .lead_valid(lead[WORD_W+1]),
           .lead_keep (lead[WORD_W]),
           .cut_reg   (cut),
@@ -434,7 +505,9 @@ module anm_winsum (
 
   // Output stage
   wire [NEIGH_W-1:0] neigh = neigh_pipe_reg[COL_DELAY-1];
-  wire [   FP_W-1:0] fp_cur = fuse(next_words, look_en_reg);
+  wire [  LOOKS-1:0] blank_next = neigh[2*FP_W+2+:LOOKS];
+  wire [  LOOKS-1:0] blank_cut = neigh[2*FP_W+2+LOOKS+:LOOKS];
+  wire [   FP_W-1:0] fp_cur = fuse(next_words, look_en_reg & ~blank_next);
   wire [   FP_W-1:0] fp_prev = neigh[2*FP_W+1] ? fp_cur : neigh[0+:FP_W];
   wire [   FP_W-1:0] fp_next = neigh[2*FP_W] ? fp_cur : neigh[FP_W+:FP_W];
 
@@ -453,6 +526,8 @@ module anm_winsum (
     ws_col        <= out_col_reg;
     ws_row_last   <= out_row_last_reg;
     ws_frame_last <= out_frame_last_reg;
+    ws_blank      <= blank_cut;
+    ws_fp_blank   <= blank_next;
     ws_fp_prev    <= out_fp_valid_reg ? fp_prev : {FP_W{1'b0}};
     ws_fp_cur     <= out_fp_valid_reg ? fp_cur : {FP_W{1'b0}};
     ws_fp_next    <= out_fp_valid_reg ? fp_next : {FP_W{1'b0}};

@@ -25,6 +25,8 @@ module anm_winsum_look #(
     input  wire [ LEN_W-1:0] tap_lag,
     input  wire              lag_at_cut,
     input  wire [DATA_W-1:0] lead_data,
+    // The lead word as the sums take it, zero where lead_valid is low
+    input  wire [DATA_W-1:0] lead_term,
     input  wire              lead_valid,
     input  wire              lead_keep,
     output reg  [DATA_W-1:0] cut_reg,
@@ -66,7 +68,9 @@ module anm_winsum_look #(
   // The lagging arm leaves Tr steps after the lead
   wire [  LEN_W-1:0] lag_age = len_front - tap_lag;
 
-  assign lead_entry = {lead_valid, lead_valid & lead_keep, lead_valid ? lead_data : {DATA_W{1'b0}}};
+  // The word travels unmasked, because a blanked CUT still reports its map
+  // word. Only the sum terms below are masked with the valid bit.
+  assign lead_entry = {lead_valid, lead_valid & lead_keep, lead_data};
 
   // Lead to cell r+1
   anm_winsum_delay #(
@@ -148,11 +152,18 @@ module anm_winsum_look #(
   reg  [ DATA_W-1:0] arm_in_kept_reg;
   reg  [ DATA_W-1:0] arm_out_kept_reg;
 
+  function [ENTRY_W-1:0] used;
+    input [ENTRY_W-1:0] entry;
+    begin
+      used = {entry[ENTRY_W-1:DATA_W], entry[VALID_BIT] ? entry[DATA_W-1:0] : {DATA_W{1'b0}}};
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (step) begin
-      lag_entry_reg     <= lag_next;
-      arm_in_entry_reg  <= arm_in_next;
-      arm_out_entry_reg <= arm_out_next;
+      lag_entry_reg     <= used(lag_next);
+      arm_in_entry_reg  <= used(arm_in_next);
+      arm_out_entry_reg <= used(arm_out_next);
       lag_kept_reg      <= lag_next[KEEP_BIT] ? lag_next[DATA_W-1:0] : {DATA_W{1'b0}};
       arm_in_kept_reg   <= arm_in_next[KEEP_BIT] ? arm_in_next[DATA_W-1:0] : {DATA_W{1'b0}};
       arm_out_kept_reg  <= arm_out_next[KEEP_BIT] ? arm_out_next[DATA_W-1:0] : {DATA_W{1'b0}};
@@ -161,10 +172,11 @@ module anm_winsum_look #(
 
   // Sum terms
   // Synthesis folds a select after the add back into an operand mask, so we
-  // mask the lead operands directly. The kept term masks the valid-masked
-  // word with the raw keep bit, which puts the valid and keep fan-outs side
-  // by side ahead of the carry chain instead of one after the other.
-  wire [SUM_W-1:0] lead_value = {{(SUM_W - DATA_W) {1'b0}}, lead_entry[DATA_W-1:0]};
+  // mask the lead operands directly. The lead term comes masked from its own
+  // register, because the valid bit also masks the tap entries of a short
+  // window, and that load in front of the carry chain broke timing. The kept
+  // term masks the lead term with the raw keep bit.
+  wire [SUM_W-1:0] lead_value = {{(SUM_W - DATA_W) {1'b0}}, lead_term};
   wire [SUM_W-1:0] lead_kept = lead_keep ? lead_value : {SUM_W{1'b0}};
   wire [SUM_W-1:0] lag_value = {{(SUM_W - DATA_W) {1'b0}}, lag_entry_reg[DATA_W-1:0]};
   wire [SUM_W-1:0] lag_kept = {{(SUM_W - DATA_W) {1'b0}}, lag_kept_reg};

@@ -15,6 +15,9 @@ module anm_os_chk (
     input logic                                     sc_last,
     input logic [                   `ANM_COL_W-1:0] sc_lead_col,
     input logic                                     sc_lead_valid,
+    input logic [               `ANM_MAX_LOOKS-1:0] sc_lead_blank,
+    input logic                                     window_step,
+    input logic [               `ANM_MAX_LOOKS-1:0] window_lead_valid,
     input logic [               `ANM_MAX_LOOKS-1:0] look_valid,
     input logic [`ANM_MAX_LOOKS*`ANM_OS_LOOK_W-1:0] os_look
 );
@@ -93,11 +96,20 @@ module anm_os_chk (
   else $error("os: bundle not at the fixed latency");
   /* verilator lint_on TICKCOUNT */
 
+  // A look's window takes the lead cell only when it is in the map and not
+  // blanked for that look
+  a_window_blank :
+  assert property (@(posedge clk) disable iff (!rst_n) window_step |-> window_lead_valid == $past(
+      sc_lead_valid ? ~sc_lead_blank : '0, 2
+  ))
+  else $error("os: window takes a blanked or missing lead cell, or drops a valid one");
+
   a_looks_together :
   assert property (@(posedge clk) disable iff (!rst_n) look_valid == '0 || look_valid == '1)
   else $error("os: looks deliver their bundles in different cycles");
 
-  // Counts
+  // Counts. Blanked cells give each look its own n, and looks with the same
+  // n read the same k'.
   logic counts_ok;
 
   // Only the count fields of each bundle are compared
@@ -106,19 +118,24 @@ module anm_os_chk (
     counts_ok = 1'b1;
     for (int l = 0; l < LOOKS; l++) begin
       logic [LOOK_W-1:0] bundle;
+      logic [LOOK_W-1:0] other;
       bundle = os_look[l*LOOK_W+:LOOK_W];
-      if (bundle[`ANM_OS_N] != os_look[`ANM_OS_N]) counts_ok = 1'b0;
-      if (bundle[`ANM_OS_KP] != os_look[`ANM_OS_KP]) counts_ok = 1'b0;
+      if (bundle[`ANM_OS_KP] > bundle[`ANM_OS_N]) counts_ok = 1'b0;
+      if (int'(bundle[`ANM_OS_N]) > 2 * tr + doppler_words) counts_ok = 1'b0;
+      if (int'(bundle[`ANM_OS_N]) < doppler_words) counts_ok = 1'b0;
+      for (int m = 0; m < LOOKS; m++) begin
+        other = os_look[m*LOOK_W+:LOOK_W];
+        if (bundle[`ANM_OS_N] == other[`ANM_OS_N] && bundle[`ANM_OS_KP] != other[`ANM_OS_KP]) begin
+          counts_ok = 1'b0;
+        end
+      end
     end
-    if (os_look[`ANM_OS_KP] > os_look[`ANM_OS_N]) counts_ok = 1'b0;
-    if (int'(os_look[`ANM_OS_N]) > 2 * tr + doppler_words) counts_ok = 1'b0;
-    if (int'(os_look[`ANM_OS_N]) < doppler_words) counts_ok = 1'b0;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
   a_counts :
   assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] |-> counts_ok)
-  else $error("os: n or k' out of range, or different between looks");
+  else $error("os: n or k' out of range, or k' different for the same n");
 
 endmodule
 
@@ -236,6 +253,22 @@ module anm_os_window_chk #(
     if (want_count_reg != 0 && want_count_reg != expected) content_ok = 1'b0;
   end
 
+  // Live slots are exactly the cells of the span taken as valid, so no
+  // blanked cell or cell outside the map reaches the select
+  logic live_ok;
+
+  always_comb begin
+    int live_held;
+    int live_want;
+    live_held = 0;
+    live_want = 0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (!empty_reg[i] && !void_reg[i]) live_held++;
+      if (i < want_count_reg && !cell_void_reg[i]) live_want++;
+    end
+    live_ok = (live_held == live_want);
+  end
+
   // Pending step and its compare bits against the slots it will meet
   logic pending_ok;
   logic lower_ok;
@@ -275,6 +308,10 @@ module anm_os_window_chk #(
   a_content :
   assert property (@(posedge clk) disable iff (!rst_n) content_ok)
   else $error("os window: slots do not hold exactly the span");
+
+  a_live :
+  assert property (@(posedge clk) disable iff (!rst_n) live_ok)
+  else $error("os window: live slots are not the valid cells of the span");
 
   a_pending :
   assert property (@(posedge clk) disable iff (!rst_n) pending_ok)
@@ -339,12 +376,15 @@ module anm_os_rank_chk #(
     input logic                                         job_clear,
     input logic                                         sc_valid,
     input logic [                       `ANM_COL_W-1:0] sc_lead_col,
+    input logic                                         sc_lead_valid,
+    input logic [                   `ANM_MAX_LOOKS-1:0] sc_lead_blank,
     input logic [                  `ANM_SCAN_BUS_W-1:0] sc_col_data,
     input logic [                       `ANM_SLOTS-1:0] sc_arm_a_mask,
     input logic [                       `ANM_SLOTS-1:0] sc_arm_b_mask,
     input logic [`ANM_MAX_LOOKS*SLOTS*`ANM_POWER_W-1:0] window_value,
     input logic [           `ANM_MAX_LOOKS*SLOTS*7-1:0] window_tag,
     input logic [             `ANM_MAX_LOOKS*SLOTS-1:0] window_empty,
+    input logic [             `ANM_MAX_LOOKS*SLOTS-1:0] window_void,
     input logic                                         split_valid,
     input logic [           (MAX_T+1)*`ANM_POWER_W-1:0] split_lane,
     input logic [           MAX_T*(`ANM_POWER_W+1)-1:0] split_doppler,
@@ -420,6 +460,17 @@ module anm_os_rank_chk #(
     end
   end
 
+  // Blank flags of the row by column, as the lead steps give them
+  localparam int COLUMNS = 1 << `ANM_COL_W;
+
+  logic column_blank_reg[LOOKS][COLUMNS];
+
+  always_ff @(posedge clk) begin
+    if (sc_valid && sc_lead_valid) begin
+      for (int l = 0; l < LOOKS; l++) column_blank_reg[l][sc_lead_col] <= sc_lead_blank[l];
+    end
+  end
+
   // CUT of each step, carried to the select input and the split tests
   logic step_valid_reg[1:SPLIT_DELAY];
   int step_cut_reg[1:SPLIT_DELAY];
@@ -444,13 +495,14 @@ module anm_os_rank_chk #(
   // once, then the ring that carries them to the bundle
   word_t ring_word_reg[DEPTH][LOOKS][MAX_N];
   int ring_n_reg[DEPTH][LOOKS];
-  int ring_kp_reg[DEPTH];
+  int ring_kp_reg[DEPTH][LOOKS];
   longint unsigned ring_sum_reg[DEPTH][LOOKS];
   logic ring_ranked_reg[DEPTH];
   logic [3:0] write_reg;
   logic [3:0] read_reg;
   int fill_reg;
   logic window_ok;
+  logic blank_ok;
 
   function automatic int kprime(int n);
     int span;
@@ -493,6 +545,7 @@ module anm_os_rank_chk #(
     int arm_index;
     logic [2*MAX_TR-1:0] seen;
     window_ok = 1'b1;
+    blank_ok  = 1'b1;
     cut       = step_cut_reg[SELECT_DELAY];
     lead      = cut + tr + gr;
     want      = 0;
@@ -511,6 +564,7 @@ module anm_os_rank_chk #(
           column = entry_column(lead, window_tag[(l*SLOTS+s)*TAG_W+:TAG_W]);
           arm_index = (column < cut) ? column - (cut - gr - tr) : column - (cut + gr + 1) + tr;
           if (!window_empty[l*SLOTS+s] && training(column, cut)) begin
+            if (window_void[l*SLOTS+s] != column_blank_reg[l][column]) blank_ok = 1'b0;
             if (seen[arm_index]) window_ok = 1'b0;
             seen[arm_index] = 1'b1;
             found++;
@@ -542,12 +596,14 @@ module anm_os_rank_chk #(
         for (int l = 0; l < LOOKS; l++) begin
           word_t words[MAX_N];
           int n;
+          int column;
           n = 0;
           words = '{default: '0};
           for (int s = 0; s < SLOTS; s++) begin
+            column = entry_column(lead, window_tag[(l*SLOTS+s)*TAG_W+:TAG_W]);
             if (!window_empty[l*SLOTS+s] && n < MAX_N && training(
-                    entry_column(lead, window_tag[(l*SLOTS+s)*TAG_W+:TAG_W]), cut
-                )) begin
+                    column, cut
+                ) && !column_blank_reg[l][column]) begin
               words[n] = window_value[(l*SLOTS+s)*WORD_W+:WORD_W];
               n++;
             end
@@ -561,7 +617,7 @@ module anm_os_rank_chk #(
           ring_word_reg[write_reg][l] <= words;
           ring_n_reg[write_reg][l]    <= n;
           ring_sum_reg[write_reg][l]  <= smallest_sum(words, n, kprime(n));
-          if (l == 0) ring_kp_reg[write_reg] <= kprime(n);
+          ring_kp_reg[write_reg][l] <= kprime(n);
         end
       end
     end
@@ -590,7 +646,7 @@ module anm_os_rank_chk #(
       int at_most;
       bundle  = os_look[l*LOOK_W+:LOOK_W];
       kth     = bundle[`ANM_OS_KTH];
-      kp      = ring_kp_reg[read_reg];
+      kp      = ring_kp_reg[read_reg][l];
       below   = 0;
       at_most = 0;
       if (head_ranked) begin
@@ -615,6 +671,10 @@ module anm_os_rank_chk #(
   a_rank_window :
   assert property (@(posedge clk) disable iff (!rst_n) window_ok)
   else $error("os rank: window does not hold each training column of the CUT once");
+
+  a_rank_blank :
+  assert property (@(posedge clk) disable iff (!rst_n) blank_ok)
+  else $error("os rank: a blanked training cell is live or an unblanked one is void");
 
   a_rank_bundle :
   assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] |-> fill_reg != 0)
@@ -788,17 +848,20 @@ endmodule
 /* verilator lint_on DECLFILENAME */
 
 bind anm_os anm_os_chk u_os_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_cfg      (job_cfg),
-    .job_clear    (job_clear),
-    .sc_valid     (sc_valid),
-    .sc_first     (sc_first),
-    .sc_last      (sc_last),
-    .sc_lead_col  (sc_lead_col),
-    .sc_lead_valid(sc_lead_valid),
-    .look_valid   (look_valid),
-    .os_look      (os_look)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .job_cfg          (job_cfg),
+    .job_clear        (job_clear),
+    .sc_valid         (sc_valid),
+    .sc_first         (sc_first),
+    .sc_last          (sc_last),
+    .sc_lead_col      (sc_lead_col),
+    .sc_lead_valid    (sc_lead_valid),
+    .sc_lead_blank    (sc_lead_blank),
+    .window_step      (s2_valid_reg),
+    .window_lead_valid(s2_use_reg),
+    .look_valid       (look_valid),
+    .os_look          (os_look)
 );
 
 bind anm_os_window anm_os_window_chk #(
@@ -852,6 +915,8 @@ bind anm_os anm_os_rank_chk #(
     .job_clear(job_clear),
     .sc_valid(sc_valid),
     .sc_lead_col(sc_lead_col),
+    .sc_lead_valid(sc_lead_valid),
+    .sc_lead_blank(sc_lead_blank),
     .sc_col_data(sc_col_data),
     .sc_arm_a_mask(sc_arm_a_mask),
     .sc_arm_b_mask(sc_arm_b_mask),
@@ -864,6 +929,12 @@ bind anm_os anm_os_rank_chk #(
       g_look[2].u_window.empty_reg,
       g_look[1].u_window.empty_reg,
       g_look[0].u_window.empty_reg
+    }),
+    .window_void({
+      g_look[3].u_window.void_reg,
+      g_look[2].u_window.void_reg,
+      g_look[1].u_window.void_reg,
+      g_look[0].u_window.void_reg
     }),
     .split_valid(g_look[0].u_select.s2_valid_reg),
     .split_lane(g_look[0].u_select.s2_lane_reg),

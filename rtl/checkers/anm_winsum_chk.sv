@@ -1,27 +1,34 @@
-// Window sum checks: scan bundle rules, fixed latency, running sums
+// Window sum checks: scan bundle rules, fixed latency, running sums, blanking
 
 `include "anm_defs.vh"
 
 module anm_winsum_chk (
-    input logic                  clk,
-    input logic                  rst_n,
+    input logic                                     clk,
+    input logic                                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the window, size and fusion fields are checked
-    input logic [`ANM_JOB_W-1:0] job_cfg,
+    input logic [                   `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                  job_clear,
-    input logic                  sc_valid,
-    input logic                  sc_first,
-    input logic                  sc_last,
-    input logic [`ANM_COL_W-1:0] sc_lead_col,
-    input logic                  sc_lead_valid,
-    input logic                  sc_col_valid,
-    input logic [`ANM_SLOTS-1:0] sc_arm_a_mask,
-    input logic [`ANM_SLOTS-1:0] sc_arm_b_mask,
-    input logic [`ANM_SLOTS-1:0] sc_prev_mask,
-    input logic [`ANM_SLOTS-1:0] sc_next_mask,
-    input logic [`ANM_SLOTS-1:0] cut_slot_reg,
-    input logic                  ws_valid
+    input logic                                     job_clear,
+    input logic                                     sc_valid,
+    input logic                                     sc_first,
+    input logic                                     sc_last,
+    input logic [                   `ANM_COL_W-1:0] sc_lead_col,
+    input logic                                     sc_lead_valid,
+    input logic [              `ANM_LOOK_BUS_W-1:0] sc_lead_data,
+    input logic [               `ANM_MAX_LOOKS-1:0] sc_lead_blank,
+    input logic                                     sc_col_valid,
+    input logic [                   `ANM_SLOTS-1:0] sc_arm_a_mask,
+    input logic [                   `ANM_SLOTS-1:0] sc_arm_b_mask,
+    input logic [                   `ANM_SLOTS-1:0] sc_prev_mask,
+    input logic [                   `ANM_SLOTS-1:0] sc_next_mask,
+    input logic [                   `ANM_SLOTS-1:0] cut_slot_reg,
+    input logic                                     ws_valid,
+    input logic [                 `ANM_RANGE_W-1:0] ws_col,
+    input logic [`ANM_MAX_LOOKS*`ANM_WS_LOOK_W-1:0] ws_look,
+    input logic [               `ANM_MAX_LOOKS-1:0] ws_blank,
+    input logic [               `ANM_MAX_LOOKS-1:0] ws_fp_blank,
+    input logic                                     ws_fp_valid
 );
 
   localparam int LATENCY = `ANM_CELL_LATENCY;
@@ -103,6 +110,171 @@ module anm_winsum_chk (
   else $error("winsum: bundle not at the fixed latency");
   /* verilator lint_on TICKCOUNT */
 
+  // Range arms and blank flags recomputed from the lead stream
+  // We keep the words and flags of the row so far by column, add up the arms
+  // of each CUT when its step comes in, and carry the result to the bundle.
+  localparam int LOOKS = `ANM_MAX_LOOKS;
+  localparam int WORD_W = `ANM_POWER_W;
+  localparam int LOOK_W = `ANM_WS_LOOK_W;
+  localparam int COLUMNS = 1 << `ANM_COL_W;
+
+  typedef struct packed {
+    logic [`ANM_RANGE_W-1:0] col;
+    logic [LOOKS-1:0] blank;
+    logic [LOOKS-1:0] fp_blank;
+    logic [LOOKS-1:0][WORD_W-1:0] cut;
+    logic [LOOKS-1:0][`ANM_RSUM_W-1:0] u;
+    logic [LOOKS-1:0][`ANM_RSUM_W-1:0] v;
+    logic [LOOKS-1:0][`ANM_RSUM_W-1:0] uc;
+    logic [LOOKS-1:0][`ANM_RSUM_W-1:0] vc;
+    logic [LOOKS-1:0][`ANM_RCNT_W-1:0] nu;
+    logic [LOOKS-1:0][`ANM_RCNT_W-1:0] nv;
+    logic [LOOKS-1:0][`ANM_RCNT_W-1:0] ncu;
+    logic [LOOKS-1:0][`ANM_RCNT_W-1:0] ncv;
+  } arms_t;
+
+  int gr;
+  int tr;
+  int looks;
+  logic [WORD_W-1:0] censor;
+  logic [WORD_W-1:0] row_word_reg[LOOKS][COLUMNS];
+  logic row_blank_reg[LOOKS][COLUMNS];
+  logic job_blank_reg[LOOKS][COLUMNS];
+  logic job_seen_reg[COLUMNS];
+  arms_t arms_pipe_reg[LATENCY];
+  arms_t arms_now;
+  logic arms_valid_reg[LATENCY];
+
+  assign gr = int'(job_cfg[`ANM_JOB_GR]);
+  assign tr = int'(job_cfg[`ANM_JOB_TR]);
+  assign looks = int'(job_cfg[`ANM_JOB_LOOKS]);
+  assign censor = job_cfg[`ANM_JOB_CENSOR];
+
+  // Word and flag of column j of the row with this step's lead applied
+  function automatic logic [WORD_W-1:0] row_word(int l, int j);
+    if (j == int'(sc_lead_col)) return sc_lead_data[l*WORD_W+:WORD_W];
+    return row_word_reg[l][j];
+  endfunction
+
+  function automatic logic row_blank(int l, int j);
+    if (l >= looks) return 1'b0;
+    if (j == int'(sc_lead_col)) return sc_lead_blank[l];
+    return row_blank_reg[l][j];
+  endfunction
+
+  always_comb begin
+    int cut;
+    logic [WORD_W-1:0] x;
+    arms_now = '0;
+    x = '0;
+    cut = int'(sc_lead_col) - span;
+    arms_now.col = `ANM_RANGE_W'(cut);
+    for (int l = 0; l < LOOKS; l++) begin
+      if (l < looks && cut >= 0) begin
+        arms_now.blank[l] = row_blank(l, cut);
+        if (cut + 1 < range_size) arms_now.fp_blank[l] = row_blank(l, cut + 1);
+        arms_now.cut[l] = row_word(l, cut);
+        for (int j = cut - gr - tr; j <= cut + gr + tr; j++) begin
+          if (j >= 0 && j < range_size && (j < cut - gr || j > cut + gr) && !row_blank(l, j)) begin
+            x = row_word(l, j);
+            if (j < cut) begin
+              arms_now.u[l] += `ANM_RSUM_W'(x);
+              arms_now.nu[l] += 1'b1;
+              if (x <= censor) begin
+                arms_now.uc[l] += `ANM_RSUM_W'(x);
+                arms_now.ncu[l] += 1'b1;
+              end
+            end else begin
+              arms_now.v[l] += `ANM_RSUM_W'(x);
+              arms_now.nv[l] += 1'b1;
+              if (x <= censor) begin
+                arms_now.vc[l] += `ANM_RSUM_W'(x);
+                arms_now.ncv[l] += 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sc_valid && sc_lead_valid) begin
+      for (int l = 0; l < LOOKS; l++) begin
+        row_word_reg[l][sc_lead_col]  <= sc_lead_data[l*WORD_W+:WORD_W];
+        row_blank_reg[l][sc_lead_col] <= sc_lead_blank[l];
+      end
+    end
+    for (int i = 0; i < LATENCY; i++) begin
+      if (!rst_n || job_clear) begin
+        arms_valid_reg[i] <= 1'b0;
+      end else begin
+        arms_valid_reg[i] <= (i == 0) ? sc_valid && int'(sc_lead_col) >= span : arms_valid_reg[i-1];
+      end
+      arms_pipe_reg[i] <= (i == 0) ? arms_now : arms_pipe_reg[i-1];
+    end
+  end
+
+  // Flags are fixed for the job: the first row records them
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      for (int j = 0; j < COLUMNS; j++) job_seen_reg[j] <= 1'b0;
+    end else if (sc_valid && sc_lead_valid) begin
+      job_seen_reg[sc_lead_col] <= 1'b1;
+      for (int l = 0; l < LOOKS; l++)
+      job_blank_reg[l][sc_lead_col] <= row_blank(l, int'(sc_lead_col));
+    end
+  end
+
+  logic flags_fixed;
+
+  always_comb begin
+    flags_fixed = 1'b1;
+    if (sc_valid && sc_lead_valid && job_seen_reg[sc_lead_col]) begin
+      for (int l = 0; l < LOOKS; l++) begin
+        if (row_blank(l, int'(sc_lead_col)) != job_blank_reg[l][sc_lead_col]) flags_fixed = 1'b0;
+      end
+    end
+  end
+
+  a_blank_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n) flags_fixed)
+  else $error("winsum: blank flags of a column change within the job");
+
+  // Bundle against the recomputed arms
+  arms_t want;
+  logic  range_ok;
+
+  assign want = arms_pipe_reg[LATENCY-1];
+
+  always_comb begin
+    logic [LOOK_W-1:0] bundle;
+    range_ok = 1'b1;
+    for (int l = 0; l < LOOKS; l++) begin
+      bundle = ws_look[l*LOOK_W+:LOOK_W];
+      if (bundle[`ANM_WS_CUT] != want.cut[l]) range_ok = 1'b0;
+      if (bundle[`ANM_WS_U] != want.u[l] || bundle[`ANM_WS_V] != want.v[l]) range_ok = 1'b0;
+      if (bundle[`ANM_WS_UC] != want.uc[l] || bundle[`ANM_WS_VC] != want.vc[l]) range_ok = 1'b0;
+      if (bundle[`ANM_WS_NU] != want.nu[l] || bundle[`ANM_WS_NV] != want.nv[l]) range_ok = 1'b0;
+      if (bundle[`ANM_WS_NCU] != want.ncu[l] || bundle[`ANM_WS_NCV] != want.ncv[l]) range_ok = 1'b0;
+    end
+  end
+
+  a_range_recompute :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ws_valid && arms_valid_reg[LATENCY-1] |-> range_ok && ws_col == want.col)
+  else $error("winsum: range arms differ from the unblanked cells of the row");
+
+  a_blank_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ws_valid && arms_valid_reg[LATENCY-1] |-> ws_blank == want.blank)
+  else $error("winsum: ws_blank is not the set of the CUT column");
+
+  a_blank_fused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ws_valid && ws_fp_valid && arms_valid_reg[LATENCY-1] |-> ws_fp_blank == want.fp_blank)
+  else $error("winsum: ws_fp_blank is not the set of column r+1");
+
 endmodule
 
 // The per-look running sum checker sits with the unit checker
@@ -122,6 +294,7 @@ module anm_winsum_look_chk #(
     input logic [ LEN_W-1:0] len_guard,
     input logic [ LEN_W-1:0] len_train,
     input logic [DATA_W-1:0] lead_data,
+    input logic [DATA_W-1:0] lead_term,
     input logic              lead_valid,
     input logic              lead_keep,
     input logic [DATA_W-1:0] cut_reg,
@@ -138,9 +311,13 @@ module anm_winsum_look_chk #(
   // We keep our own copy of the row so far and add the window up directly
   localparam int SPAN = 2 * MAX_TR + 2 * MAX_GR + 1;
 
+  // A cell that is not valid (outside the map or blanked) adds nothing, but
+  // its word still reaches the CUT
+  logic [DATA_W-1:0] word_reg [SPAN];
   logic [DATA_W-1:0] value_reg[SPAN];
   logic              valid_reg[SPAN];
   logic              keep_reg [SPAN];
+  logic [DATA_W-1:0] word     [SPAN];
   logic [DATA_W-1:0] value    [SPAN];
   logic              valid    [SPAN];
   logic              keep     [SPAN];
@@ -156,10 +333,12 @@ module anm_winsum_look_chk #(
 
   // Cell q-i of the row at this step
   always_comb begin
+    word[0]  = lead_data;
     value[0] = lead_valid ? lead_data : '0;
     valid[0] = lead_valid;
     keep[0]  = lead_valid && lead_keep;
     for (int i = 1; i < SPAN; i++) begin
+      word[i]  = first ? '0 : word_reg[i-1];
       value[i] = first ? '0 : value_reg[i-1];
       valid[i] = first ? 1'b0 : valid_reg[i-1];
       keep[i]  = first ? 1'b0 : keep_reg[i-1];
@@ -169,6 +348,7 @@ module anm_winsum_look_chk #(
   always_ff @(posedge clk) begin
     if (step) begin
       for (int i = 0; i < SPAN; i++) begin
+        word_reg[i]  <= word[i];
         value_reg[i] <= value[i];
         valid_reg[i] <= valid[i];
         keep_reg[i]  <= keep[i];
@@ -195,7 +375,7 @@ module anm_winsum_look_chk #(
           exp_ncv += 1'b1;
         end
       end
-      if (i == tr + gr) exp_cut = value[i];
+      if (i == tr + gr) exp_cut = word[i];
       if (i > tr + 2 * gr && i <= 2 * tr + 2 * gr) begin
         exp_u += SUM_W'(value[i]);
         exp_nu += CNT_W'(valid[i]);
@@ -206,6 +386,11 @@ module anm_winsum_look_chk #(
       end
     end
   end
+
+  a_lead_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step |-> lead_term == (lead_valid ? lead_data : '0))
+  else $error("winsum: lead term is not the valid-masked lead word");
 
   a_lag_sum :
   assert property (@(posedge clk) disable iff (!rst_n) step |=> v_reg == $past(
@@ -256,13 +441,20 @@ bind anm_winsum anm_winsum_chk u_winsum_chk (
     .sc_last      (sc_last),
     .sc_lead_col  (sc_lead_col),
     .sc_lead_valid(sc_lead_valid),
+    .sc_lead_data (sc_lead_data),
+    .sc_lead_blank(sc_lead_blank),
     .sc_col_valid (sc_col_valid),
     .sc_arm_a_mask(sc_arm_a_mask),
     .sc_arm_b_mask(sc_arm_b_mask),
     .sc_prev_mask (sc_prev_mask),
     .sc_next_mask (sc_next_mask),
     .cut_slot_reg (cut_slot_reg),
-    .ws_valid     (ws_valid)
+    .ws_valid     (ws_valid),
+    .ws_col       (ws_col),
+    .ws_look      (ws_look),
+    .ws_blank     (ws_blank),
+    .ws_fp_blank  (ws_fp_blank),
+    .ws_fp_valid  (ws_fp_valid)
 );
 
 bind anm_winsum_look anm_winsum_look_chk #(
@@ -280,6 +472,7 @@ bind anm_winsum_look anm_winsum_look_chk #(
     .len_guard (len_guard),
     .len_train (len_train),
     .lead_data (lead_data),
+    .lead_term (lead_term),
     .lead_valid(lead_valid),
     .lead_keep (lead_keep),
     .cut_reg   (cut_reg),

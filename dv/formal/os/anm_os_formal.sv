@@ -1,14 +1,16 @@
-// Formal wrapper: the sorted window stays sorted and holds exactly the span
+// Formal wrapper: the sorted window stays sorted and holds exactly the span,
+// with the blanked cells and those outside the map void
 
 `include "anm_defs.vh"
 
 module anm_os_formal (
-    input logic       clk,
-    input logic       step_in,
-    input logic       first_in,
-    input logic       clear_in,
-    input logic       lead_valid_in,
-    input logic [2:0] data_in
+    input logic        clk,
+    input logic        step_in,
+    input logic        first_in,
+    input logic        clear_in,
+    input logic        in_map_in,
+    input logic [ 2:0] data_in,
+    input logic [31:0] blank_in
 );
 
   localparam int DATA_W = 3;
@@ -32,6 +34,13 @@ module anm_os_formal (
 
   assign span = TAG_W'(2 * tr + 2 * gr + 1);
 
+  // Blank flag of each column, free at a job start and fixed until the next
+  logic [31:0] blank;
+
+  always_ff @(posedge clk) begin
+    if (clear_in) blank <= blank_in;
+  end
+
   always_comb begin
     assume (tr >= 2'd1 && tr <= 2'(MAX_TR));
     assume (gr <= 2'(MAX_GR));
@@ -50,6 +59,7 @@ module anm_os_formal (
   logic                          pend_first_reg;
   logic [ COL_W-1:0]             pend_col_reg;
   logic                          pend_void_reg;
+  logic                          pend_map_reg;
   logic [DATA_W-1:0]             pend_value_reg;
   logic [ COL_W-1:0]             col_reg;
   logic [ CNT_W-1:0]             count_reg;
@@ -67,6 +77,11 @@ module anm_os_formal (
   assign next_col = pend_valid_reg ? pend_col_reg + 1'b1 : col_reg + 1'b1;
   assign col      = first_in ? '0 : next_col;
   assign step     = step_in && !clear_in && rst_n;
+
+  // The window takes a cell only where it is in the map and unblanked
+  logic lead_valid;
+
+  assign lead_valid = in_map_in && !blank[col];
 
   always_comb begin
     if (step_in && !first_in) begin
@@ -93,8 +108,9 @@ module anm_os_formal (
     if (step) begin
       pend_first_reg <= first_in;
       pend_col_reg   <= col;
-      pend_void_reg  <= !lead_valid_in;
-      pend_value_reg <= lead_valid_in ? data_in : '0;
+      pend_void_reg  <= !lead_valid;
+      pend_map_reg   <= in_map_in;
+      pend_value_reg <= lead_valid ? data_in : '0;
     end
     if (pend_valid_reg) begin
       cell_value_reg <= {cell_value_reg[SLOTS-2:0], pend_value_reg};
@@ -119,7 +135,7 @@ module anm_os_formal (
       .span      (span),
       .step      (step_in && rst_n),
       .first     (first_in),
-      .lead_valid(lead_valid_in),
+      .lead_valid(lead_valid),
       .col       (col),
       .data      (data_in),
       .value_flat(value_flat),
@@ -141,6 +157,7 @@ module anm_os_formal (
   logic lower_ok;
   logic removed_ok;
   logic order_ok;
+  logic live_ok;
 
   always_comb begin
     sorted_ok = 1'b1;
@@ -175,6 +192,18 @@ module anm_os_formal (
           if (void_flag[i] != cell_void_reg[offset]) content_ok = 1'b0;
         end
       end
+    end
+    live_ok = 1'b1;
+    begin
+      logic [CNT_W-1:0] live_held;
+      logic [CNT_W-1:0] live_want;
+      live_held = '0;
+      live_want = '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        if (live[i]) live_held = live_held + 1'b1;
+        if (CNT_W'(i) < count_reg && !cell_void_reg[i]) live_want = live_want + 1'b1;
+      end
+      live_ok = (live_held == live_want);
     end
     upto     = {1'b0, col_reg} + 1'b1;
     expected = (upto < (COL_W + 1)'(span)) ? upto : (COL_W + 1)'(span);
@@ -219,8 +248,24 @@ module anm_os_formal (
   end
 
   // Reach: a full window at the largest span taking a step, holding equal
-  // values and a cell past the row end
+  // values and a void cell, and one holding a blanked cell of the map
   logic tie;
+  logic blanked_held;
+
+  // A void cell in the map, which only a blank flag makes. Cells at columns
+  // up to the newest are in the map here when in_map_in was high for them.
+  logic [SLOTS-1:0] map_reg;
+
+  always_ff @(posedge clk) begin
+    if (pend_valid_reg) map_reg <= {map_reg[SLOTS-2:0], pend_map_reg};
+  end
+
+  always_comb begin
+    blanked_held = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (CNT_W'(i) < count_reg && map_reg[i] && cell_void_reg[i]) blanked_held = 1'b1;
+    end
+  end
 
   always_comb begin
     tie = 1'b0;
@@ -234,6 +279,7 @@ module anm_os_formal (
     if (rst_n) begin
       cover (count_reg == CNT_W'(SLOTS) && pend_valid_reg && !pend_first_reg);
       cover (count_reg == CNT_W'(SLOTS) && tie && (void_flag & ~empty) != '0);
+      cover (count_reg == CNT_W'(SLOTS) && pend_valid_reg && !pend_first_reg && blanked_held);
     end
   end
 
@@ -243,6 +289,7 @@ module anm_os_formal (
       assert (sorted_ok);
       assert (count_ok);
       assert (content_ok);
+      assert (live_ok);
       assert (pending_ok);
       assert (lower_ok);
       assert (removed_ok);

@@ -1,4 +1,5 @@
-// Formal wrapper: the running sums of one look equal the recomputed window
+// Formal wrapper: the running sums of one look equal the recomputed window of
+// the unblanked cells
 
 `include "anm_defs.vh"
 
@@ -27,10 +28,14 @@ module anm_winsum_formal #(
   logic [1:0] gr;
   logic [3:0] range_size;
 
+  // Blank flag of each column, free but fixed for the job like the range
+  logic [MAX_R-1:0] blank;
+
   always_ff @(posedge clk) begin
     tr         <= tr;
     gr         <= gr;
     range_size <= range_size;
+    blank      <= blank;
   end
 
   always_comb begin
@@ -44,12 +49,20 @@ module anm_winsum_formal #(
   logic       step;
   logic       first;
   logic       last;
+  logic       in_map;
+  logic       lead_blank;
   logic       lead_valid;
+  logic [1:0] lead_word;
 
+  // As in the unit, a blanked cell is not valid but keeps its word for the
+  // CUT, and a cell outside the map has the word 0
   assign step       = step_in;
   assign first      = (col_reg == '0);
   assign last       = (col_reg == 5'(range_size) - 5'd1 + 5'(gr) + 5'(tr));
-  assign lead_valid = (col_reg < 5'(range_size));
+  assign in_map     = (col_reg < 5'(range_size));
+  assign lead_blank = in_map && blank[col_reg[2:0]];
+  assign lead_valid = in_map && !lead_blank;
+  assign lead_word  = in_map ? lead_data : '0;
 
   always_ff @(posedge clk) begin
     if (step) begin
@@ -78,7 +91,8 @@ module anm_winsum_formal #(
       .len_train (tr),
       .tap_lag   (gr - 2'd1),
       .lag_at_cut(gr == 2'd0),
-      .lead_data (lead_data),
+      .lead_data (lead_word),
+      .lead_term (lead_valid ? lead_data : '0),
       .lead_valid(lead_valid),
       .lead_keep (lead_keep),
       .cut_reg   (cut),
@@ -93,19 +107,28 @@ module anm_winsum_formal #(
       .ncv_reg   (ncv)
   );
 
-  // Our own copy of the row: cell q-i at index i
-  logic [DATA_W-1:0] value_reg[SPAN];
-  logic              valid_reg[SPAN];
-  logic              keep_reg [SPAN];
-  logic [DATA_W-1:0] value    [SPAN];
-  logic              valid    [SPAN];
-  logic              keep     [SPAN];
+  // Our own copy of the row: cell q-i at index i, its map word, the value
+  // it adds to the sums and its flags
+  logic [DATA_W-1:0] word_reg  [SPAN];
+  logic [DATA_W-1:0] value_reg [SPAN];
+  logic              valid_reg [SPAN];
+  logic              keep_reg  [SPAN];
+  logic [  SPAN-1:0] blank_reg;
+  logic [DATA_W-1:0] word      [SPAN];
+  logic [DATA_W-1:0] value     [SPAN];
+  logic              valid     [SPAN];
+  logic              keep      [SPAN];
+  logic [  SPAN-1:0] blanked;
 
   always_comb begin
-    value[0] = lead_valid ? lead_data : '0;
-    valid[0] = lead_valid;
-    keep[0]  = lead_valid && lead_keep;
+    word[0]    = lead_word;
+    value[0]   = lead_valid ? lead_data : '0;
+    valid[0]   = lead_valid;
+    keep[0]    = lead_valid && lead_keep;
+    blanked[0] = lead_blank;
     for (int i = 1; i < SPAN; i++) begin
+      word[i]    = first ? '0 : word_reg[i-1];
+      blanked[i] = first ? 1'b0 : blank_reg[i-1];
       value[i] = first ? '0 : value_reg[i-1];
       valid[i] = first ? 1'b0 : valid_reg[i-1];
       keep[i]  = first ? 1'b0 : keep_reg[i-1];
@@ -115,6 +138,8 @@ module anm_winsum_formal #(
   always_ff @(posedge clk) begin
     if (step) begin
       for (int i = 0; i < SPAN; i++) begin
+        word_reg[i]  <= word[i];
+        blank_reg[i] <= blanked[i];
         value_reg[i] <= value[i];
         valid_reg[i] <= valid[i];
         keep_reg[i]  <= keep[i];
@@ -126,17 +151,19 @@ module anm_winsum_formal #(
   logic [SUM_W-1:0] exp_u, exp_v, exp_uc, exp_vc;
   logic [CNT_W-1:0] exp_nu, exp_nv, exp_ncu, exp_ncv;
   logic [DATA_W-1:0] exp_cut;
+  logic exp_cut_blank;
 
   always_comb begin
-    exp_u   = '0;
-    exp_v   = '0;
-    exp_uc  = '0;
-    exp_vc  = '0;
-    exp_nu  = '0;
-    exp_nv  = '0;
+    exp_u = '0;
+    exp_v = '0;
+    exp_uc = '0;
+    exp_vc = '0;
+    exp_nu = '0;
+    exp_nv = '0;
     exp_ncu = '0;
     exp_ncv = '0;
     exp_cut = '0;
+    exp_cut_blank = 1'b0;
     for (int i = 0; i < SPAN; i++) begin
       if (i < int'(tr)) begin
         exp_v   = exp_v + SUM_W'(value[i]);
@@ -144,7 +171,10 @@ module anm_winsum_formal #(
         exp_vc  = exp_vc + (keep[i] ? SUM_W'(value[i]) : '0);
         exp_ncv = exp_ncv + CNT_W'(keep[i]);
       end
-      if (i == int'(tr) + int'(gr)) exp_cut = value[i];
+      if (i == int'(tr) + int'(gr)) begin
+        exp_cut       = word[i];
+        exp_cut_blank = blanked[i];
+      end
       if (i > int'(tr) + 2 * int'(gr) && i <= 2 * int'(tr) + 2 * int'(gr)) begin
         exp_u   = exp_u + SUM_W'(value[i]);
         exp_nu  = exp_nu + CNT_W'(valid[i]);
@@ -158,19 +188,21 @@ module anm_winsum_formal #(
   logic [SUM_W-1:0] want_u_reg, want_v_reg, want_uc_reg, want_vc_reg;
   logic [CNT_W-1:0] want_nu_reg, want_nv_reg, want_ncu_reg, want_ncv_reg;
   logic [DATA_W-1:0] want_cut_reg;
+  logic want_cut_blank_reg;
 
   always_ff @(posedge clk) begin
     checked_reg <= step;
     if (step) begin
-      want_u_reg   <= exp_u;
-      want_v_reg   <= exp_v;
-      want_uc_reg  <= exp_uc;
-      want_vc_reg  <= exp_vc;
-      want_nu_reg  <= exp_nu;
-      want_nv_reg  <= exp_nv;
+      want_u_reg <= exp_u;
+      want_v_reg <= exp_v;
+      want_uc_reg <= exp_uc;
+      want_vc_reg <= exp_vc;
+      want_nu_reg <= exp_nu;
+      want_nv_reg <= exp_nv;
       want_ncu_reg <= exp_ncu;
       want_ncv_reg <= exp_ncv;
       want_cut_reg <= exp_cut;
+      want_cut_blank_reg <= exp_cut_blank;
     end
   end
 
@@ -189,12 +221,16 @@ module anm_winsum_formal #(
   end
 
   // Reach goal, run as a bounded check that expects to fail: a step of a
-  // widest-window row of 8 cells with both arms full and a censored cell
+  // widest-window row of 8 cells with the lagging arm full and a censored
+  // cell in it, one blanked cell in the leading arm and a blanked CUT that
+  // still shows its word
   always_ff @(posedge clk) begin
     if (REACH == 1) begin
-      r_row : assert (!(checked_reg && tr == 2'(MAX_TR) && gr == 2'(MAX_GR) &&
+      r_row :
+      assert (!(checked_reg && tr == 2'(MAX_TR) && gr == 2'(MAX_GR) &&
                         range_size == 4'(MAX_R) && nu == CNT_W'(MAX_TR) &&
-                        nv == CNT_W'(MAX_TR) && ncu != nu && u != '0));
+                        nv == CNT_W'(MAX_TR - 1) && ncu != nu && u != '0 &&
+                        want_cut_blank_reg && cut != '0));
     end
   end
 

@@ -1,7 +1,8 @@
-# Running sums of one look at Tr <= 2, Gr <= 1, R <= 8 and 2-bit cells.
+# Running sums of one look at Tr <= 2, Gr <= 1, R <= 8 and 2-bit cells, with a
+# blank flag per column.
 # prove: abc pdr, unbounded. reach: expects its goal to fail within 30
-# cycles, a step of a row of 8 cells at Tr = 2 and Gr = 1 with both arms
-# full and a censored cell.
+# cycles, a step of a row of 8 cells at Tr = 2 and Gr = 1 with the lagging arm
+# full, a censored cell, a blanked cell in the leading arm and a blanked CUT.
 
 [tasks]
 prove

@@ -27,6 +27,7 @@ module tb_anm_os;
   logic [                   `ANM_COL_W-1:0] sc_lead_col = '0;
   logic                                     sc_lead_valid = 1'b0;
   logic [              `ANM_LOOK_BUS_W-1:0] sc_lead_data = '0;
+  logic [               `ANM_MAX_LOOKS-1:0] sc_lead_blank = '0;
   logic [              `ANM_SCAN_BUS_W-1:0] sc_col_data = '0;
   logic [                   `ANM_SLOTS-1:0] sc_arm_a_mask = '0;
   logic [                   `ANM_SLOTS-1:0] sc_arm_b_mask = '0;
@@ -46,6 +47,7 @@ module tb_anm_os;
       .sc_lead_col  (sc_lead_col),
       .sc_lead_valid(sc_lead_valid),
       .sc_lead_data (sc_lead_data),
+      .sc_lead_blank(sc_lead_blank),
       .sc_col_data  (sc_col_data),
       .sc_arm_a_mask(sc_arm_a_mask),
       .sc_arm_b_mask(sc_arm_b_mask),
@@ -76,6 +78,9 @@ module tb_anm_os;
   int gap_percent;
   int arm_start;
   bit [31:0] row_map[LOOKS][MAX_R];
+  bit blank_map[LOOKS][MAX_R];
+  int blank_kind;
+  int blanked_cells;
   bit [31:0] doppler_map[LOOKS][MAX_R][MAX_T];
 
   // Expected bundles in order of their cycle
@@ -103,10 +108,10 @@ module tb_anm_os;
     int n, kp;
     logic [LOOK_W-1:0] result;
     for (int c = r - gr - tr; c <= r - gr - 1; c++) begin
-      if (c >= 0) cells.push_back(longint'(row_map[look][c]));
+      if (c >= 0 && !blank_map[look][c]) cells.push_back(longint'(row_map[look][c]));
     end
     for (int c = r + gr + 1; c <= r + gr + tr; c++) begin
-      if (c < range_size) cells.push_back(longint'(row_map[look][c]));
+      if (c < range_size && !blank_map[look][c]) cells.push_back(longint'(row_map[look][c]));
     end
     if (two_d) begin
       for (int k = 0; k < 2 * td; k++) cells.push_back(longint'(doppler_map[look][r][k]));
@@ -229,8 +234,33 @@ module tb_anm_os;
   // jobs of each kind take its two codes in turn
   int jobs_started = 0;
 
+  // Blank flags per look and column, fixed for the job: none, every cell,
+  // random, the first and last column, or one whole look
+  task automatic make_blanks(int kind);
+    int density = $urandom_range(10, 60);
+    int whole = $urandom_range(0, num_looks - 1);
+    blank_kind    = kind;
+    blanked_cells = 0;
+    for (int l = 0; l < LOOKS; l++) begin
+      for (int c = 0; c < MAX_R; c++) begin
+        bit flag;
+        case (kind)
+          0: flag = 1'b0;
+          1: flag = 1'b1;
+          2: flag = ($urandom_range(0, 99) < density);
+          3: flag = (c == 0 || c == range_size - 1) ? 1'($urandom()) : ($urandom_range(0, 9) == 0);
+          default: flag = (l == whole);
+        endcase
+        if (l >= num_looks) flag = 1'($urandom());
+        blank_map[l][c] = (c < range_size) ? flag : 1'b0;
+        if (l >= num_looks) continue;
+        if (blank_map[l][c]) blanked_cells++;
+      end
+    end
+  endtask
+
   task automatic start_job(int looks, int range_in, int tr_in, int gr_in, int k_in, bit two_d_in,
-                           int td_in);
+                           int td_in, int blank_in = 0);
     num_looks  = looks;
     range_size = range_in;
     tr         = tr_in;
@@ -239,6 +269,7 @@ module tb_anm_os;
     two_d      = two_d_in;
     td         = td_in;
     gd         = $urandom_range(0, 3);
+    make_blanks(blank_in);
     @(negedge clk);
     sc_valid                = 1'b0;
     job_cfg                 = '0;
@@ -320,6 +351,7 @@ module tb_anm_os;
       sc_lead_valid = (q < range_size);
       for (int l = 0; l < LOOKS; l++) begin
         sc_lead_data[l*32+:32] = (q < range_size) ? row_map[l][q] : $urandom();
+        sc_lead_blank[l] = (q < range_size) ? blank_map[l][q] : 1'($urandom());
       end
       drive_column(q - gr - tr + 1);
       if (q >= gr + tr) begin
@@ -355,9 +387,9 @@ module tb_anm_os;
   endfunction
 
   task automatic run_job(int looks, int range_in, int tr_in, int gr_in, int k_in, int rows,
-                         bit two_d_in = 1'b0, int td_in = -1, int mode_in = -1);
+                         bit two_d_in = 1'b0, int td_in = -1, int mode_in = -1, int blank_in = 0);
     start_job(looks, range_in, tr_in, gr_in, k_in, two_d_in, (td_in < 0) ? $urandom_range(0, 8
-              ) : td_in);
+              ) : td_in, blank_in);
     for (int row = 0; row < rows; row++) begin
       run_row((mode_in < 0) ? row_mode() : mode_in, -1);
       idle($urandom_range(0, 3));
@@ -378,7 +410,7 @@ module tb_anm_os;
     low  = 2 * (t + g) + 1;
     high = (low > 64) ? low + 8 : 64;
     run_job($urandom_range(1, 4), $urandom_range(low, high), t, g, $urandom_range(
-            1, 2 * t + (two_d_in ? 2 * d : 0)), rows, two_d_in, d);
+            1, 2 * t + (two_d_in ? 2 * d : 0)), rows, two_d_in, d, -1, $urandom_range(0, 4));
   endtask
 
   initial begin
@@ -473,6 +505,21 @@ module tb_anm_os;
       gap_percent = (job % 3 == 0) ? 0 : 25;
       random_job($urandom_range(1, 3), 1'b1);
     end
+    drain();
+
+    // Blanking: every cell, random, edge columns, one whole look, with the
+    // range-only and 2D estimators
+    gap_percent = 15;
+    run_job(4, 73, 32, 4, 64, 2, 1'b0, 0, -1, 1);
+    run_job(3, 40, 8, 2, 12, 2, 1'b1, 3, -1, 1);
+    run_job(4, 73, 32, 4, 37, 2, 1'b0, 0, -1, 2);
+    run_job(4, 73, 32, 4, 80, 2, 1'b1, 8, -1, 2);
+    run_job(2, 20, 6, 1, 14, 2, 1'b1, 2, -1, 3);
+    run_job(4, 11, 1, 4, 2, 3, 1'b0, 0, -1, 3);
+    run_job(4, 3, 1, 0, 1, 3, 1'b0, 0, -1, 3);
+    run_job(2, 30, 5, 0, 7, 2, 1'b0, 0, -1, 4);
+    run_job(3, 30, 5, 2, 9, 2, 1'b1, 4, -1, 4);
+    run_job(1, 16, 4, 1, 5, 2, 1'b1, 1, -1, 2);
     drain();
 
     // Rows abandoned mid-way, followed by a new row and by a cleared job

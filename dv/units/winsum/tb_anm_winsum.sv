@@ -25,6 +25,7 @@ module tb_anm_winsum;
   logic [                   `ANM_COL_W-1:0] sc_lead_col = '0;
   logic                                     sc_lead_valid = 1'b0;
   logic [              `ANM_LOOK_BUS_W-1:0] sc_lead_data = '0;
+  logic [               `ANM_MAX_LOOKS-1:0] sc_lead_blank = '0;
   logic                                     sc_col_valid = 1'b0;
   logic [              `ANM_SCAN_BUS_W-1:0] sc_col_data = '0;
   logic [                   `ANM_SLOTS-1:0] sc_arm_a_mask = '0;
@@ -37,6 +38,8 @@ module tb_anm_winsum;
   logic                                     ws_row_last;
   logic                                     ws_frame_last;
   logic [`ANM_MAX_LOOKS*`ANM_WS_LOOK_W-1:0] ws_look;
+  logic [               `ANM_MAX_LOOKS-1:0] ws_blank;
+  logic [               `ANM_MAX_LOOKS-1:0] ws_fp_blank;
   logic [                 `ANM_FUSED_W-1:0] ws_fp_prev;
   logic [                 `ANM_FUSED_W-1:0] ws_fp_cur;
   logic [                 `ANM_FUSED_W-1:0] ws_fp_next;
@@ -55,6 +58,7 @@ module tb_anm_winsum;
       .sc_lead_col  (sc_lead_col),
       .sc_lead_valid(sc_lead_valid),
       .sc_lead_data (sc_lead_data),
+      .sc_lead_blank(sc_lead_blank),
       .sc_col_valid (sc_col_valid),
       .sc_col_data  (sc_col_data),
       .sc_arm_a_mask(sc_arm_a_mask),
@@ -67,9 +71,11 @@ module tb_anm_winsum;
       .ws_row_last  (ws_row_last),
       .ws_frame_last(ws_frame_last),
       .ws_look      (ws_look),
+      .ws_blank     (ws_blank),
       .ws_fp_prev   (ws_fp_prev),
       .ws_fp_cur    (ws_fp_cur),
       .ws_fp_next   (ws_fp_next),
+      .ws_fp_blank  (ws_fp_blank),
       .ws_fp_valid  (ws_fp_valid)
   );
 
@@ -83,6 +89,8 @@ module tb_anm_winsum;
   bit [31:0] censor;
   bit alias_neighbours;
   bit [31:0] power_map[LOOKS][MAX_D][MAX_R];
+  bit blank_map[LOOKS][MAX_R];
+  int blanked_cells;
 
   // Expected bundles in issue order
   typedef struct {
@@ -92,6 +100,8 @@ module tb_anm_winsum;
     bit [`ANM_MAX_LOOKS*`ANM_WS_LOOK_W-1:0] looks;
     bit row_last;
     bit frame_last;
+    bit [LOOKS-1:0] blank;
+    bit [LOOKS-1:0] fp_blank;
     bit fp_valid;
     bit [`ANM_FUSED_W-1:0] fp_prev;
     bit [`ANM_FUSED_W-1:0] fp_cur;
@@ -135,7 +145,7 @@ module tb_anm_winsum;
     bit [31:0] x;
     if (look >= num_looks) return '0;
     for (int j = col - gr - tr; j <= col - gr - 1; j++) begin
-      if (j >= 0 && j < range_size) begin
+      if (j >= 0 && j < range_size && !blank_map[look][j]) begin
         x = power_map[look][row][j];
         u += 64'(x);
         nu++;
@@ -146,7 +156,7 @@ module tb_anm_winsum;
       end
     end
     for (int j = col + gr + 1; j <= col + gr + tr; j++) begin
-      if (j >= 0 && j < range_size) begin
+      if (j >= 0 && j < range_size && !blank_map[look][j]) begin
         x = power_map[look][row][j];
         v += 64'(x);
         nv++;
@@ -190,8 +200,16 @@ module tb_anm_winsum;
 
   function automatic bit [`ANM_FUSED_W-1:0] fused(int row, int col);
     bit [`ANM_FUSED_W-1:0] sum = '0;
-    for (int l = 0; l < num_looks; l++) sum += {2'b00, power_map[l][row][col]};
+    for (int l = 0; l < num_looks; l++) begin
+      if (!blank_map[l][col]) sum += {2'b00, power_map[l][row][col]};
+    end
     return sum;
+  endfunction
+
+  function automatic bit [LOOKS-1:0] blanked(int col);
+    bit [LOOKS-1:0] flags = '0;
+    for (int l = 0; l < num_looks; l++) flags[l] = blank_map[l][col];
+    return flags;
   endfunction
 
   function automatic cell_t expect_cell(int row, int col);
@@ -202,10 +220,12 @@ module tb_anm_winsum;
     e.row_last   = (col == range_size - 1);
     e.frame_last = e.row_last && (row == doppler_size - 1);
     e.fp_valid   = (col + 1 < range_size);
+    e.blank      = blanked(col);
     if (e.fp_valid) begin
-      e.fp_prev = fused(wrap(row - 1), col + 1);
-      e.fp_cur  = fused(row, col + 1);
-      e.fp_next = fused(wrap(row + 1), col + 1);
+      e.fp_blank = blanked(col + 1);
+      e.fp_prev  = fused(wrap(row - 1), col + 1);
+      e.fp_cur   = fused(row, col + 1);
+      e.fp_next  = fused(wrap(row + 1), col + 1);
     end
     return e;
   endfunction
@@ -262,7 +282,12 @@ module tb_anm_winsum;
                   e.looks[l*LOOK_W+:LOOK_W]
                   ));
           end
+          check(ws_blank == e.blank, $sformatf(
+                "row %0d col %0d: blank %b want %b", e.row, e.col, ws_blank, e.blank));
           if (e.fp_valid) begin
+            check(ws_fp_blank == e.fp_blank, $sformatf(
+                  "row %0d col %0d: fused blank %b want %b", e.row, e.col, ws_fp_blank, e.fp_blank
+                  ));
             check(ws_fp_prev == e.fp_prev && ws_fp_cur == e.fp_cur && ws_fp_next == e.fp_next,
                   $sformatf(
                   "row %0d col %0d: fused %h %h %h want %h %h %h",
@@ -289,6 +314,7 @@ module tb_anm_winsum;
     sc_frame_last = 1'($urandom());
     sc_lead_col   = 11'($urandom());
     sc_lead_data  = {4{$urandom()}};
+    sc_lead_blank = 4'($urandom());
     sc_col_data   = {96{$urandom()}};
   endtask
 
@@ -336,10 +362,12 @@ module tb_anm_winsum;
       sc_prev_mask  = prev;
       sc_next_mask  = next;
       sc_lead_data  = {4{$urandom()}};
+      sc_lead_blank = 4'($urandom());
       sc_col_data   = {96{$urandom()}};
       for (int l = 0; l < LOOKS; l++) begin
         if (q < range_size) begin
           sc_lead_data[l*32+:32] = (l < num_looks) ? power_map[l][row][q] : 32'd0;
+          sc_lead_blank[l] = blank_map[l][q];
         end
         if (sc_col_valid) begin
           for (int s = 0; s < SLOTS; s++) begin
@@ -359,8 +387,32 @@ module tb_anm_winsum;
     drive_idle();
   endtask
 
+  // Blank flags per look and column: none, every cell, random, the first and
+  // last column, or one whole look
+  task automatic make_blanks(int blank_kind);
+    int density = $urandom_range(10, 60);
+    int whole = $urandom_range(0, num_looks - 1);
+    blanked_cells = 0;
+    for (int l = 0; l < LOOKS; l++) begin
+      for (int r = 0; r < MAX_R; r++) begin
+        bit flag;
+        case (blank_kind)
+          0: flag = 1'b0;
+          1: flag = 1'b1;
+          2: flag = ($urandom_range(0, 99) < density);
+          3: flag = (r == 0 || r == range_size - 1) ? 1'($urandom()) : ($urandom_range(0, 9) == 0);
+          default: flag = (l == whole);
+        endcase
+        if (l >= num_looks) flag = 1'($urandom());
+        blank_map[l][r] = (r < range_size) ? flag : 1'b0;
+        if (l >= num_looks) continue;
+        if (blank_map[l][r]) blanked_cells++;
+      end
+    end
+  endtask
+
   task automatic run_job(int job, int looks_in, int r_in, int d_in, int tr_in, int gr_in, int td_in,
-                         int gd_in, int censor_kind, int gap_percent);
+                         int gd_in, int censor_kind, int gap_percent, int blank_kind = 0);
     num_looks = looks_in;
     range_size = r_in;
     doppler_size = d_in;
@@ -375,13 +427,15 @@ module tb_anm_winsum;
       default: censor = $urandom();
     endcase
     alias_neighbours = (doppler_size == 1) && ($urandom_range(0, 1) == 1);
+    make_blanks(blank_kind);
     for (int l = 0; l < LOOKS; l++)
       for (int d = 0; d < MAX_D; d++)
         for (int r = 0; r < MAX_R; r++)
           power_map[l][d][r] = (l < num_looks) ? random_word() : 32'd0;
-    $display("job %0d: L=%0d R=%0d D=%0d Tr=%0d Gr=%0d Td=%0d Gd=%0d censor=%h gaps=%0d%%%s", job,
-             num_looks, range_size, doppler_size, tr, gr, td, gd, censor, gap_percent,
-             alias_neighbours ? " aliased" : "");
+    $display(
+        "job %0d: L=%0d R=%0d D=%0d Tr=%0d Gr=%0d Td=%0d Gd=%0d censor=%h gaps=%0d%%%s blank %0d (%0d)",
+        job, num_looks, range_size, doppler_size, tr, gr, td, gd, censor, gap_percent,
+        alias_neighbours ? " aliased" : "", blank_kind, blanked_cells);
 
     @(negedge clk);
     job_cfg = {`ANM_JOB_W{1'b1}};
@@ -423,8 +477,16 @@ module tb_anm_winsum;
     run_job(5, 2, 11, 15, 1, 4, 4, 3, 2, 50);
     run_job(6, 4, 9, 1, 4, 0, 0, 0, 3, 0);
 
+    // Blanking: every cell, random, edge columns, one whole look
+    run_job(7, 2, 12, 3, 2, 1, 1, 0, 3, 10, 1);
+    run_job(8, 4, 40, 5, 8, 2, 2, 0, 3, 20, 2);
+    run_job(9, 3, 15, 4, 3, 0, 1, 1, 1, 0, 3);
+    run_job(10, 4, 3, 2, 1, 0, 0, 0, 3, 30, 3);
+    run_job(11, 2, 20, 1, 4, 2, 0, 0, 3, 0, 4);
+    run_job(12, 1, 9, 3, 2, 1, 1, 0, 3, 10, 2);
+
     // Random settings
-    for (int job = 7; job < jobs; job++) begin
+    for (int job = 13; job < jobs; job++) begin
       automatic int l = $urandom_range(1, 4);
       automatic int t = $urandom_range(1, 6);
       automatic int g = $urandom_range(0, 4);
@@ -437,7 +499,8 @@ module tb_anm_winsum;
         dg = 0;
         d  = $urandom_range(1, 2);
       end
-      run_job(job, l, r, d, t, g, dt, dg, $urandom_range(0, 3), $urandom_range(0, 3) * 15);
+      run_job(job, l, r, d, t, g, dt, dg, $urandom_range(0, 3), $urandom_range(0, 3) * 15,
+              $urandom_range(0, 4));
     end
 
     check(cells_seen > 0, "no bundles seen");
