@@ -5,7 +5,8 @@
 // cm_room says so from registers alone. Eighteen cycles after its step the cell
 // arrives from winsum, reads its words from the look FIFOs, and goes through
 // the clutter tests (results to decide at a fixed latency) and the update,
-// whose words are staged and written back chunk by chunk.
+// whose words are staged and written back chunk by chunk. A blanked cell
+// keeps the word it read, which is zero in Init.
 
 `include "anm_defs.vh"
 
@@ -41,6 +42,7 @@ module anm_cmap #(
     // Only the CUT of each look is used
     input  wire [`ANM_MAX_LOOKS*`ANM_WS_LOOK_W-1:0] ws_look,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [               `ANM_MAX_LOOKS-1:0] ws_blank,
     // Clutter tests to decide, at ws_valid + `ANM_CM_PASS_LATENCY
     output wire [               `ANM_MAX_LOOKS-1:0] cm_look_pass,
     output wire                                     cm_pool_pass,
@@ -199,6 +201,7 @@ module anm_cmap #(
   reg [TEST_STAGE:1] row_end_reg;
   reg [TEST_STAGE:1] chunk_end_reg;
   reg [LOOKS*CUT_W-1:0] cut_reg[1:TEST_STAGE];
+  reg [LOOKS-1:0] blank_reg[1:TEST_STAGE];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -216,7 +219,9 @@ module anm_cmap #(
       cut_reg[1][l*CUT_W+:CUT_W] <= (ws_valid && look_en_reg[l]) ?
           ws_look[l*`ANM_WS_LOOK_W+:CUT_W] : {CUT_W{1'b0}};
     end
-    cut_reg[2] <= cut_reg[1];
+    cut_reg[2]   <= cut_reg[1];
+    blank_reg[1] <= ws_valid ? (ws_blank & look_en_reg) : {LOOKS{1'b0}};
+    blank_reg[2] <= blank_reg[1];
   end
 
   // Prefetch and FIFOs
@@ -271,6 +276,7 @@ module anm_cmap #(
       .look_tc  (look_tc_reg),
       .look_en  (look_en_reg),
       .cut      (cut_reg[TEST_STAGE]),
+      .blank    (blank_reg[TEST_STAGE]),
       .word     (word),
       .new_word (new_word),
       .look_pass(cm_look_pass),

@@ -4,6 +4,7 @@
 // the pooled test does the same on the sums over the looks. The update
 // C' = C + floor((CUT*2^32 - C)/2^s) is done in 32-bit halves over three
 // stages, and a zero shift gives the Init value CUT*2^32 when C is zero.
+// A blanked cell keeps C, and the clutter tests ignore the blanking.
 
 `include "anm_defs.vh"
 
@@ -17,6 +18,7 @@ module anm_cmap_update #(
     input  wire [  `ANM_MAX_LOOKS*`ANM_CM_TC_W-1:0] look_tc,
     input  wire [               `ANM_MAX_LOOKS-1:0] look_en,
     input  wire [   `ANM_MAX_LOOKS*`ANM_WORD_W-1:0] cut,
+    input  wire [               `ANM_MAX_LOOKS-1:0] blank,
     input  wire [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] word,
     output wire [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] new_word,
     output wire [               `ANM_MAX_LOOKS-1:0] look_pass,
@@ -60,10 +62,16 @@ module anm_cmap_update #(
       wire [  HALF_W:0] high_borrow = high_no_borrow - 1'b1;
       wire              borrow = (c_in[HALF_W-1:0] != {HALF_W{1'b0}});
 
+      // A blanked cell takes a zero step, so C' = C
       always @(posedge clk) begin
-        diff_low_reg  <= {HALF_W{1'b0}} - c_in[HALF_W-1:0];
-        diff_high_reg <= borrow ? high_borrow : high_no_borrow;
-        c_a_reg       <= c_in;
+        if (blank[g]) begin
+          diff_low_reg  <= {HALF_W{1'b0}};
+          diff_high_reg <= {(HALF_W + 1) {1'b0}};
+        end else begin
+          diff_low_reg  <= {HALF_W{1'b0}} - c_in[HALF_W-1:0];
+          diff_high_reg <= borrow ? high_borrow : high_no_borrow;
+        end
+        c_a_reg <= c_in;
       end
 
       // Arithmetic shift, a floor division by 2^s, and the low half of the sum

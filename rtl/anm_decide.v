@@ -4,9 +4,10 @@
 // division-free test CUT*m*2^16 >= T[n]*Z against its own copy of the job's
 // threshold row. In the Detect and Alone clutter map modes the clutter tests
 // from cmap are then ANDed with, or put in place of, the per-look and pooled
-// decisions. The looks are fused by k-of-L, or pooled into one test against
-// the pooled threshold region, and the SNR inputs of the looks that took
-// part are summed. Everything runs at a fixed latency, one cell a cycle.
+// decisions, and a look blanked in the CUT column is cleared. The looks are
+// fused by k-of-L, or pooled into one test against the pooled threshold
+// region, which a blanked look vetoes, and the SNR inputs of the looks that
+// took part are summed. Everything runs at a fixed latency, one cell a cycle.
 
 `include "anm_defs.vh"
 
@@ -32,6 +33,8 @@ module anm_decide (
     input  wire [                 `ANM_FUSED_W-1:0] ws_fp_cur,
     input  wire [                 `ANM_FUSED_W-1:0] ws_fp_next,
     input  wire                                     ws_fp_valid,
+    input  wire [               `ANM_MAX_LOOKS-1:0] ws_blank,
+    input  wire [               `ANM_MAX_LOOKS-1:0] ws_fp_blank,
     input  wire [`ANM_MAX_LOOKS*`ANM_OS_LOOK_W-1:0] os_look,
     input  wire [               `ANM_MAX_LOOKS-1:0] cm_look_pass,
     input  wire                                     cm_pool_pass,
@@ -47,6 +50,8 @@ module anm_decide (
     output reg  [                 `ANM_FUSED_W-1:0] dc_fp_cur,
     output reg  [                 `ANM_FUSED_W-1:0] dc_fp_next,
     output reg                                      dc_fp_valid,
+    output reg  [               `ANM_MAX_LOOKS-1:0] dc_blank,
+    output reg  [               `ANM_MAX_LOOKS-1:0] dc_fp_blank,
     output reg  [                 `ANM_SNR_P_W-1:0] dc_snr_p,
     output reg  [                 `ANM_SNR_N_W-1:0] dc_snr_n,
     output reg  [                 `ANM_SNR_Z_W-1:0] dc_snr_z,
@@ -67,8 +72,8 @@ module anm_decide (
 
   // Stage plan (cycles after ws_valid): estimates in 6, per-look tests in
   // 7..12, pooled sums in 7..9, pooled table read in 9, pooled test in
-  // 10..15, clutter tests in at 12 and registered in 13, clutter gating of
-  // the per-look decisions in 14, fusion and the SNR pair sums in 16, and
+  // 10..15, clutter tests in at 12 and registered in 13, clutter gating and
+  // blanking of the per-look decisions in 14, fusion and the SNR pair sums in 16, and
   // the outputs in 17.
   localparam EST_STAGE = 6;
   localparam POOL_SUM_STAGE = EST_STAGE + 2;
@@ -79,7 +84,7 @@ module anm_decide (
   localparam CM_IN_STAGE = `ANM_CM_PASS_LATENCY + 1;
   localparam CM_GATE_STAGE = CM_IN_STAGE + 1;
   localparam LATENCY = 17;
-  localparam SIDE_W = 1 + 1 + `ANM_DOPPLER_W + `ANM_RANGE_W + 3 * `ANM_FUSED_W + 1;
+  localparam SIDE_W = 1 + 1 + `ANM_DOPPLER_W + `ANM_RANGE_W + 3 * `ANM_FUSED_W + 1 + LOOKS;
   localparam LOOK_SIDE_W = WORD_W + CA_W + IDX_W;
   localparam LOOK_SIDE_DELAY = POOL_DECIDE_STAGE - EST_STAGE;
 
@@ -342,12 +347,28 @@ module anm_decide (
     end
   end
 
-  // Per-look decisions take their clutter gating and then wait for the
-  // pooled test. A look at or above L never declares.
+  // Blanked looks of the CUT column
+  reg [LOOKS-1:0] blank_reg[1:LATENCY-1];
+  reg pool_blank_reg[1:POOL_DECIDE_STAGE];
+
+  always @(posedge clk) begin
+    blank_reg[1] <= ws_blank & look_en_reg;
+    pool_blank_reg[1] <= |(ws_blank & look_en_reg);
+    for (stage = 2; stage < LATENCY; stage = stage + 1) begin
+      blank_reg[stage] <= blank_reg[stage-1];
+    end
+    for (stage = 2; stage <= POOL_DECIDE_STAGE; stage = stage + 1) begin
+      pool_blank_reg[stage] <= pool_blank_reg[stage-1];
+    end
+  end
+
+  // Per-look decisions take their clutter gating and their blanking, and
+  // then wait for the pooled test. A look at or above L never declares.
   reg [LOOKS-1:0] mask_wait_reg[LOOK_DECIDE_STAGE+1:POOL_DECIDE_STAGE];
   wire [LOOKS-1:0] spatial_mask = mask_wait_reg[CM_GATE_STAGE-1];
-  wire [LOOKS-1:0] gated_mask = cm_alone_reg ? (cm_look_pass_reg & look_en_reg) :
+  wire [LOOKS-1:0] clutter_mask = cm_alone_reg ? (cm_look_pass_reg & look_en_reg) :
       cm_detect_reg ? (spatial_mask & cm_look_pass_reg) : spatial_mask;
+  wire [LOOKS-1:0] gated_mask = clutter_mask & ~blank_reg[CM_GATE_STAGE-1];
 
   always @(posedge clk) begin
     mask_wait_reg[LOOK_DECIDE_STAGE+1] <= look_declare;
@@ -358,15 +379,24 @@ module anm_decide (
   end
 
   wire pool_clutter = cm_pool_wait_reg[POOL_DECIDE_STAGE];
-  wire pool_fused = cm_alone_reg ? pool_clutter : cm_detect_reg ? (pool_declare && pool_clutter) :
+  wire pool_tested = cm_alone_reg ? pool_clutter : cm_detect_reg ? (pool_declare && pool_clutter) :
       pool_declare;
+  wire pool_fused = pool_tested && !pool_blank_reg[POOL_DECIDE_STAGE];
 
   // Cell position and fused powers pass through
   reg [SIDE_W-1:0] side_reg[1:LATENCY-1];
 
   always @(posedge clk) begin
     side_reg[1] <= {
-      ws_row_last, ws_frame_last, ws_row, ws_col, ws_fp_prev, ws_fp_cur, ws_fp_next, ws_fp_valid
+      ws_row_last,
+      ws_frame_last,
+      ws_row,
+      ws_col,
+      ws_fp_prev,
+      ws_fp_cur,
+      ws_fp_next,
+      ws_fp_valid,
+      ws_fp_blank & look_en_reg
     };
     for (stage = 2; stage < LATENCY; stage = stage + 1) begin
       side_reg[stage] <= side_reg[stage-1];
@@ -458,7 +488,8 @@ module anm_decide (
 
   always @(posedge clk) begin
     {dc_row_last, dc_frame_last, dc_row, dc_col, dc_fp_prev, dc_fp_cur, dc_fp_next,
-     dc_fp_valid} <= side;
+     dc_fp_valid, dc_fp_blank} <= side;
+    dc_blank <= blank_reg[LATENCY-1];
     dc_mask <= mask_reg;
     dc_fused <= fused_reg;
     for (look = 0; look < LOOKS; look = look + 1) begin

@@ -38,8 +38,9 @@ module anm_decide_est #(
   localparam CPART_W = SPLIT + HCNT_W;
   localparam CROSS_W = HALF_W + HCNT_W;
   localparam WBYTE_W = 8;
-  localparam WPART_W = WBYTE_W + SPLIT;
-  localparam WPAIR_W = WPART_W + 1;
+  localparam WNIBBLE_W = WBYTE_W / 2;
+  localparam WNPART_W = WNIBBLE_W + SPLIT;
+  localparam WPAIR_W = WBYTE_W + SPLIT + 1;
   localparam WHALF_W = WPAIR_W + WBYTE_W;
   localparam WSUM_W = WHALF_W + SPLIT;
   localparam OS_SUM_W = `ANM_CMLD_W;
@@ -108,17 +109,20 @@ module anm_decide_est #(
   end
 
   // Stage 2: partial products. The weights drive dozens of multiplier inputs
-  // per bit, so they are taken a byte at a time to keep the arrays behind
+  // per bit, so they are taken a nibble at a time to keep the arrays behind
   // that load shallow. Part 2*i+j is byte j of the weight times half i of the
-  // sum.
-  reg [   CA_W-1:0] cc_z_reg        [2:LAST];
-  reg [  IDX_W-1:0] cc_n_reg        [2:LAST];
-  reg [CPART_W-1:0] cross1_low_reg;
-  reg [CPART_W-1:0] cross1_high_reg;
-  reg [CPART_W-1:0] cross2_low_reg;
-  reg [CPART_W-1:0] cross2_high_reg;
-  reg [WPART_W-1:0] wa_part_reg     [   0:3];
-  reg [WPART_W-1:0] wb_part_reg     [   0:3];
+  // sum, kept as its low and high nibble products. A byte-wide product ended
+  // in a 27-bit ripple adder that missed the clock by about 0.2 ns.
+  reg [    CA_W-1:0] cc_z_reg        [2:LAST];
+  reg [   IDX_W-1:0] cc_n_reg        [2:LAST];
+  reg [ CPART_W-1:0] cross1_low_reg;
+  reg [ CPART_W-1:0] cross1_high_reg;
+  reg [ CPART_W-1:0] cross2_low_reg;
+  reg [ CPART_W-1:0] cross2_high_reg;
+  reg [WNPART_W-1:0] wa_low_reg      [   0:3];
+  reg [WNPART_W-1:0] wa_high_reg     [   0:3];
+  reg [WNPART_W-1:0] wb_low_reg      [   0:3];
+  reg [WNPART_W-1:0] wb_high_reg     [   0:3];
 
   always @(posedge clk) begin
     cc_z_reg[2]     <= {1'b0, cc_range_reg} + {1'b0, cc_doppler_reg};
@@ -128,8 +132,14 @@ module anm_decide_est #(
     cross2_low_reg  <= h2_reg[1][SPLIT-1:0] * n1_reg[1];
     cross2_high_reg <= h2_reg[1][HALF_W-1:SPLIT] * n1_reg[1];
     for (part = 0; part < 4; part = part + 1) begin
-      wa_part_reg[part] <= weight_a_local_reg[(part%2)*WBYTE_W+:WBYTE_W] * h1_reg[1][(part/2)*SPLIT+:SPLIT];
-      wb_part_reg[part] <= weight_b_local_reg[(part%2)*WBYTE_W+:WBYTE_W] * h2_reg[1][(part/2)*SPLIT+:SPLIT];
+      wa_low_reg[part] <= weight_a_local_reg[(part%2)*WBYTE_W+:WNIBBLE_W] *
+          h1_reg[1][(part/2)*SPLIT+:SPLIT];
+      wa_high_reg[part] <= weight_a_local_reg[(part%2)*WBYTE_W+WNIBBLE_W+:WNIBBLE_W] *
+          h1_reg[1][(part/2)*SPLIT+:SPLIT];
+      wb_low_reg[part] <= weight_b_local_reg[(part%2)*WBYTE_W+:WNIBBLE_W] *
+          h2_reg[1][(part/2)*SPLIT+:SPLIT];
+      wb_high_reg[part] <= weight_b_local_reg[(part%2)*WBYTE_W+WNIBBLE_W+:WNIBBLE_W] *
+          h2_reg[1][(part/2)*SPLIT+:SPLIT];
     end
   end
 
@@ -148,7 +158,10 @@ module anm_decide_est #(
     cross1_reg <= {{(CROSS_W - CPART_W) {1'b0}}, cross1_low_reg} + {cross1_high_reg, {SPLIT{1'b0}}};
     cross2_reg <= {{(CROSS_W - CPART_W) {1'b0}}, cross2_low_reg} + {cross2_high_reg, {SPLIT{1'b0}}};
     for (part = 0; part < 4; part = part + 1) begin
-      weighted_pair_reg[part] <= {1'b0, wa_part_reg[part]} + {1'b0, wb_part_reg[part]};
+      weighted_pair_reg[part] <= {{(WPAIR_W - WNPART_W) {1'b0}}, wa_low_reg[part]}
+                               + {1'b0, wa_high_reg[part], {WNIBBLE_W{1'b0}}}
+                               + {{(WPAIR_W - WNPART_W) {1'b0}}, wb_low_reg[part]}
+                               + {1'b0, wb_high_reg[part], {WNIBBLE_W{1'b0}}};
     end
   end
 

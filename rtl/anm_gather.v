@@ -31,6 +31,7 @@ module anm_gather (
     input  wire [  `ANM_OFFSET_W-1:0] pk_roff,
     input  wire [  `ANM_OFFSET_W-1:0] pk_doff,
     input  wire [`ANM_LOOK_BUS_W-1:0] pk_cut,
+    input  wire [ `ANM_MAX_LOOKS-1:0] pk_blank,
     output wire                       det_room,
     output wire                       rd_cmd_valid,
     input  wire                       rd_cmd_ready,
@@ -58,7 +59,7 @@ module anm_gather (
 );
 
   // Detection fields, packed in this order
-  localparam DET_W = `ANM_DOPPLER_W + `ANM_RANGE_W + `ANM_MAX_LOOKS + `ANM_NLOOK_W + `ANM_SNR_W +
+  localparam DET_W = `ANM_DOPPLER_W + `ANM_RANGE_W + 2 * `ANM_MAX_LOOKS + `ANM_NLOOK_W + `ANM_SNR_W +
                      2 + `ANM_FUSED_W + 2 * `ANM_OFFSET_W + `ANM_LOOK_BUS_W;
   localparam DET_COL_LSB = DET_W - `ANM_DOPPLER_W - `ANM_RANGE_W;
 
@@ -115,6 +116,7 @@ module anm_gather (
   wire [DET_W-1:0] detq_in_data = {
     pk_row,
     pk_col,
+    pk_blank,
     pk_mask,
     pk_npart,
     pk_snr,
@@ -338,6 +340,7 @@ module anm_gather (
   // Record beat of the oldest started detection
   wire [`ANM_DOPPLER_W-1:0] rec_row;
   wire [`ANM_RANGE_W-1:0] rec_col;
+  wire [`ANM_MAX_LOOKS-1:0] rec_blank;
   wire [`ANM_MAX_LOOKS-1:0] rec_mask;
   wire [`ANM_NLOOK_W-1:0] rec_npart;
   wire [`ANM_SNR_W-1:0] rec_snr;
@@ -347,7 +350,7 @@ module anm_gather (
   wire [`ANM_OFFSET_W-1:0] rec_roff;
   wire [`ANM_OFFSET_W-1:0] rec_doff;
   wire [`ANM_LOOK_BUS_W-1:0] rec_cut;
-  assign {rec_row, rec_col, rec_mask, rec_npart, rec_snr, rec_noise_zero, rec_cut_zero, rec_fp,
+  assign {rec_row, rec_col, rec_blank, rec_mask, rec_npart, rec_snr, rec_noise_zero, rec_cut_zero, rec_fp,
           rec_roff, rec_doff, rec_cut} = recq_out_data;
 
   reg [`ANM_MAX_LOOKS-1:0] look_used;
@@ -359,6 +362,7 @@ module anm_gather (
     record = {`ANM_DATA_W{1'b0}};
     record[`ANM_REC_RANGE] = rec_col;
     record[`ANM_REC_DOPPLER] = rec_row;
+    record[`ANM_REC_BLANK] = rec_blank & look_used;
     record[`ANM_REC_SNR] = rec_snr;
     record[`ANM_REC_MASK] = rec_mask & look_used;
     record[`ANM_REC_NPART] = rec_npart;

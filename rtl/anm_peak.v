@@ -4,6 +4,8 @@
 // fused powers arrive one column ahead of the cell, so we keep the two
 // previous columns to form the 3x3 neighbourhood, and we keep the fused
 // decisions of the previous row and of row 0 for the scan-order tie rule.
+// A range neighbour whose column has other blanked looks than the CUT's is
+// treated as a position outside the map.
 // Declared cells that survive the filter leave on pk_* with their offsets
 // and SNR, and the frame's last cell raises pk_frame_end.
 
@@ -29,6 +31,8 @@ module anm_peak (
     input  wire [   `ANM_FUSED_W-1:0] dc_fp_cur,
     input  wire [   `ANM_FUSED_W-1:0] dc_fp_next,
     input  wire                       dc_fp_valid,
+    input  wire [ `ANM_MAX_LOOKS-1:0] dc_blank,
+    input  wire [ `ANM_MAX_LOOKS-1:0] dc_fp_blank,
     input  wire [   `ANM_SNR_P_W-1:0] dc_snr_p,
     input  wire [   `ANM_SNR_N_W-1:0] dc_snr_n,
     input  wire [   `ANM_SNR_Z_W-1:0] dc_snr_z,
@@ -45,7 +49,8 @@ module anm_peak (
     output wire [   `ANM_FUSED_W-1:0] pk_fp,
     output wire [  `ANM_OFFSET_W-1:0] pk_roff,
     output wire [  `ANM_OFFSET_W-1:0] pk_doff,
-    output wire [`ANM_LOOK_BUS_W-1:0] pk_cut
+    output wire [`ANM_LOOK_BUS_W-1:0] pk_cut,
+    output wire [ `ANM_MAX_LOOKS-1:0] pk_blank
 );
 
   localparam MAX_RANGE = `ANM_MAX_RANGE;
@@ -70,7 +75,8 @@ module anm_peak (
   localparam NB_DOWN_RIGHT = 7;
   localparam NEIGHBOURS = 8;
 
-  localparam HEAD_W = 1 + `ANM_DOPPLER_W + `ANM_RANGE_W + `ANM_MAX_LOOKS + `ANM_NLOOK_W;
+  localparam LOOKS = `ANM_MAX_LOOKS;
+  localparam HEAD_W = 1 + `ANM_DOPPLER_W + `ANM_RANGE_W + 2 * LOOKS + `ANM_NLOOK_W;
   localparam CELL_W = HEAD_W + POWER_W + `ANM_LOOK_BUS_W;
 
   integer k;
@@ -91,7 +97,9 @@ module anm_peak (
     end
   end
 
-  // Column history of the fused powers
+  // Column history of the fused powers and their blanked looks
+  reg [  LOOKS-1:0] col1_blank_reg;
+  reg [  LOOKS-1:0] col2_blank_reg;
   reg [POWER_W-1:0] col1_prev_reg;
   reg [POWER_W-1:0] col1_cur_reg;
   reg [POWER_W-1:0] col1_next_reg;
@@ -100,12 +108,14 @@ module anm_peak (
   reg [POWER_W-1:0] col2_next_reg;
   always @(posedge clk) begin
     if (dc_fp_valid) begin
-      col2_prev_reg <= col1_prev_reg;
-      col2_cur_reg  <= col1_cur_reg;
-      col2_next_reg <= col1_next_reg;
-      col1_prev_reg <= dc_fp_prev;
-      col1_cur_reg  <= dc_fp_cur;
-      col1_next_reg <= dc_fp_next;
+      col2_prev_reg  <= col1_prev_reg;
+      col2_cur_reg   <= col1_cur_reg;
+      col2_next_reg  <= col1_next_reg;
+      col2_blank_reg <= col1_blank_reg;
+      col1_prev_reg  <= dc_fp_prev;
+      col1_cur_reg   <= dc_fp_cur;
+      col1_next_reg  <= dc_fp_next;
+      col1_blank_reg <= dc_fp_blank;
     end
   end
 
@@ -120,6 +130,11 @@ module anm_peak (
   wire [INDEX_W-1:0] index_left = index_mid - 1'b1;
   wire has_left = (dc_col != {`ANM_RANGE_W{1'b0}});
   wire has_right = !dc_row_last;
+
+  // A range neighbour whose column has other blanked looks counts as outside
+  // the map, for the filter and for the range offset
+  wire left_kept = has_left && (col2_blank_reg == dc_blank);
+  wire right_kept = has_right && (dc_fp_blank == dc_blank);
   wire first_row = (dc_row == {`ANM_DOPPLER_W{1'b0}});
   wire last_row = (dc_row == doppler_last_reg);
 
@@ -146,17 +161,17 @@ module anm_peak (
   reg [NEIGHBOURS-1:0] present;
   reg [NEIGHBOURS-1:0] tie_wins;
   always @(*) begin
-    present[NB_LEFT] = has_left;
+    present[NB_LEFT] = left_kept;
     tie_wins[NB_LEFT] = fused_left_reg;
-    present[NB_RIGHT] = has_right;
+    present[NB_RIGHT] = right_kept;
     tie_wins[NB_RIGHT] = 1'b0;
 
-    present[NB_UP_LEFT] = has_left;
+    present[NB_UP_LEFT] = left_kept;
     present[NB_UP] = !single_row_reg;
-    present[NB_UP_RIGHT] = has_right;
-    present[NB_DOWN_LEFT] = has_left;
+    present[NB_UP_RIGHT] = right_kept;
+    present[NB_DOWN_LEFT] = left_kept;
     present[NB_DOWN] = !single_row_reg;
-    present[NB_DOWN_RIGHT] = has_right;
+    present[NB_DOWN_RIGHT] = right_kept;
 
     if (single_row_reg) begin
       tie_wins[NB_UP_LEFT]    = fused_left_reg;
@@ -209,8 +224,8 @@ module anm_peak (
     s1_present_reg              <= present;
     s1_tie_wins_reg             <= tie_wins;
     s1_fused_reg                <= dc_fused;
-    s1_inner_reg                <= has_left && has_right;
-    s1_head_reg                 <= {dc_frame_last, dc_row, dc_col, dc_mask, dc_snr_l};
+    s1_inner_reg                <= left_kept && right_kept;
+    s1_head_reg                 <= {dc_frame_last, dc_row, dc_col, dc_blank, dc_mask, dc_snr_l};
     s1_cut_reg                  <= dc_cut;
   end
 
@@ -302,7 +317,7 @@ module anm_peak (
 
   assign pk_valid = detect_pipe_reg[CELL_DELAY-1];
   assign pk_frame_end = valid_pipe_reg[CELL_DELAY-1] && cell_out[CELL_W-1];
-  assign {pk_row, pk_col, pk_mask, pk_npart, pk_fp, pk_cut} = cell_out[CELL_W-2:0];
+  assign {pk_row, pk_col, pk_blank, pk_mask, pk_npart, pk_fp, pk_cut} = cell_out[CELL_W-2:0];
   assign pk_snr = snr_out[`ANM_SNR_W-1:0];
   assign pk_cut_zero = snr_out[`ANM_SNR_W];
   assign pk_noise_zero = snr_out[`ANM_SNR_W+1];

@@ -50,6 +50,8 @@ module anm_regs (
     input wire [`ANM_RECCNT_W-1:0] record_count,
     input wire                     overflow,
     input wire [`ANM_SATCNT_W-1:0] sat_count,
+    input wire                     blank_tested,
+    input wire [`ANM_NBLANK_W-1:0] blank_count,
 
     // AXI status
     input wire                      rd_err_valid,
@@ -74,9 +76,9 @@ module anm_regs (
   localparam CHMASK_W = `ANM_CHANNELS;
   localparam CHMASK_PAD_W = 256;
 
-  // The clutter map fields close the job word
-  localparam CM_FIELDS_LSB = `ANM_JOB_LOOK_LSB + `ANM_MAX_LOOKS * `ANM_JOB_LOOK_STRIDE;
-  localparam CM_FIELDS_W = `ANM_JOB_W - CM_FIELDS_LSB;
+  // The clutter map and interference fields close the job word
+  localparam TAIL_FIELDS_LSB = `ANM_JOB_LOOK_LSB + `ANM_MAX_LOOKS * `ANM_JOB_LOOK_STRIDE;
+  localparam TAIL_FIELDS_W = `ANM_JOB_W - TAIL_FIELDS_LSB;
 
   // Result entry fields
   localparam TAG_W = 16;
@@ -85,7 +87,9 @@ module anm_regs (
   localparam RES_RECORDS_LSB = RES_CODE_LSB + `ANM_RES_W;
   localparam RES_OVF_BIT = RES_RECORDS_LSB + `ANM_RECCNT_W;
   localparam RES_SAT_LSB = RES_OVF_BIT + 1;
-  localparam RESULT_W = RES_SAT_LSB + `ANM_SATCNT_W;
+  localparam RES_BLANK_BIT = RES_SAT_LSB + `ANM_SATCNT_W;
+  localparam RES_NBLANK_LSB = RES_BLANK_BIT + 1;
+  localparam RESULT_W = RES_NBLANK_LSB + `ANM_NBLANK_W;
 
   // Per-look register offsets inside a look block
   localparam [15:0] CUBE_LO_OFFSET = `ANM_REG_LOOK_CUBE_LO;
@@ -94,13 +98,16 @@ module anm_regs (
   localparam [15:0] RSTRIDE_OFFSET = `ANM_REG_LOOK_RSTRIDE;
   localparam [15:0] MAP_LO_OFFSET = `ANM_REG_LOOK_MAP_LO;
   localparam [15:0] MAP_HI_OFFSET = `ANM_REG_LOOK_MAP_HI;
+  localparam [15:0] NFLOOR_OFFSET = `ANM_REG_LOOK_NFLOOR;
   localparam [2:0] LOOK_CUBE_LO = CUBE_LO_OFFSET[4:2];
   localparam [2:0] LOOK_CUBE_HI = CUBE_HI_OFFSET[4:2];
   localparam [2:0] LOOK_DSTRIDE = DSTRIDE_OFFSET[4:2];
   localparam [2:0] LOOK_RSTRIDE = RSTRIDE_OFFSET[4:2];
   localparam [2:0] LOOK_MAP_LO = MAP_LO_OFFSET[4:2];
   localparam [2:0] LOOK_MAP_HI = MAP_HI_OFFSET[4:2];
-  localparam [2:0] BLOCK_WORDS = 6;
+  localparam [2:0] LOOK_NFLOOR = NFLOOR_OFFSET[4:2];
+  localparam [2:0] CHMASK_WORDS = 6;
+  localparam [2:0] LOOK_WORDS = 7;
   localparam [15:0] CHMASK_ADDR = `ANM_REG_CHMASK0;
   localparam [15:0] LOOK_ADDR = `ANM_REG_LOOK0;
 
@@ -119,12 +126,12 @@ module anm_regs (
   reg [`ANM_JOB_W-1:0] staging_reg;
   reg [`ANM_JOB_W-1:0] staging_next;
   reg [`ANM_JOB_W-1:0] job_cfg_reg;
-  // The clutter map fields are queued in an array of their own. Synthesis
-  // refuses a flop array of more than 4,096 bits outside the RAM wrappers,
-  // and four job words are 5,428 bits. Behind the wrapper they would take 22
-  // register file macros.
-  reg [CM_FIELDS_LSB-1:0] jobq_mem[0:QUEUE_DEPTH-1];
-  reg [CM_FIELDS_W-1:0] jobq_cm_mem[0:QUEUE_DEPTH-1];
+  // The clutter map and interference fields are queued in an array of their
+  // own. Synthesis refuses a flop array of more than 4,096 bits outside the
+  // RAM wrappers, and four job words are 6,336 bits. Behind the wrapper they
+  // would take 25 register file macros.
+  reg [TAIL_FIELDS_LSB-1:0] jobq_mem[0:QUEUE_DEPTH-1];
+  reg [TAIL_FIELDS_W-1:0] jobq_tail_mem[0:QUEUE_DEPTH-1];
   reg [QPTR_W-1:0] jobq_wr_ptr_reg;
   reg [QPTR_W-1:0] jobq_rd_ptr_reg;
   reg [QCOUNT_W-1:0] jobq_count_reg;
@@ -182,9 +189,15 @@ module anm_regs (
   wire sel_snap_base_hi = (addr == `ANM_REG_SNAP_BASE_HI);
   wire sel_job_cmap = (addr == `ANM_REG_JOB_CMAP);
   wire sel_job_cmap_tc = (addr == `ANM_REG_JOB_CMAP_TC);
+  wire sel_job_intf = (addr == `ANM_REG_JOB_INTF);
+  wire sel_job_intf_ti = (addr == `ANM_REG_JOB_INTF_TI);
+  wire sel_job_intf_pc = (addr == `ANM_REG_JOB_INTF_PC);
+  wire sel_mask_base_lo = (addr == `ANM_REG_MASK_BASE_LO);
+  wire sel_mask_base_hi = (addr == `ANM_REG_MASK_BASE_HI);
   wire [2:0] block_word = addr[4:2];
-  wire sel_chmask = (addr[15:5] == CHMASK_ADDR[15:5]) && (block_word < BLOCK_WORDS) && word_aligned;
-  wire sel_look = (addr[15:7] == LOOK_ADDR[15:7]) && (block_word < BLOCK_WORDS) && word_aligned;
+  wire sel_chmask = (addr[15:5] == CHMASK_ADDR[15:5]) && (block_word < CHMASK_WORDS) &&
+      word_aligned;
+  wire sel_look = (addr[15:7] == LOOK_ADDR[15:7]) && (block_word < LOOK_WORDS) && word_aligned;
   wire [`ANM_LOOK_W-1:0] look_index = addr[6:5];
   wire sel_cmap = (addr[15:6] == CMAP_ADDR[15:6]) && word_aligned;
   wire [1:0] cmap_word = addr[3:2];
@@ -196,7 +209,8 @@ module anm_regs (
   wire sel_staging = sel_job_ctrl || sel_job_size || sel_job_window || sel_job_integ ||
       sel_job_censor || sel_job_osrank || sel_job_weights || sel_job_cap || sel_job_trows ||
       sel_job_tag || sel_rec_base_lo || sel_rec_base_hi || sel_snap_base_lo ||
-      sel_snap_base_hi || sel_job_cmap || sel_job_cmap_tc || sel_chmask || sel_look || sel_cmap;
+      sel_snap_base_hi || sel_job_cmap || sel_job_cmap_tc || sel_job_intf || sel_job_intf_ti ||
+      sel_job_intf_pc || sel_mask_base_lo || sel_mask_base_hi || sel_chmask || sel_look || sel_cmap;
   wire sel_writable = sel_ctrl || sel_irq_en || sel_irq_status || sel_watchdog ||
       sel_table_addr || sel_table_data || sel_staging;
   wire mapped = sel_read_only || sel_writable;
@@ -275,6 +289,7 @@ module anm_regs (
   wire [CHMASK_W-1:0] chmask = staging_reg[`ANM_JOB_CHMASK];
   wire [`ANM_ADDR_W-1:0] rec_base = staging_reg[`ANM_JOB_REC_BASE];
   wire [`ANM_ADDR_W-1:0] snap_base = staging_reg[`ANM_JOB_SNAP_BASE];
+  wire [`ANM_ADDR_W-1:0] mask_base = staging_reg[`ANM_JOB_IF_MASK];
   // Padding past the 192 channels keeps every word index in range and is dropped
   /* verilator lint_off UNUSEDSIGNAL */
   reg [CHMASK_PAD_W-1:0] chmask_next;
@@ -284,6 +299,7 @@ module anm_regs (
   reg [`ANM_ADDR_W-1:0] look_map;
   reg [`ANM_STRIDE_W-1:0] look_dstride;
   reg [`ANM_STRIDE_W-1:0] look_rstride;
+  reg [`ANM_WORD_W-1:0] look_nfloor;
   reg [`ANM_ADDR_W-1:0] cmap_in;
   reg [`ANM_ADDR_W-1:0] cmap_out;
 
@@ -292,6 +308,7 @@ module anm_regs (
     look_dstride = staging_reg[`ANM_JOB_DSTRIDE_LSB(look_index)+:`ANM_STRIDE_W];
     look_rstride = staging_reg[`ANM_JOB_RSTRIDE_LSB(look_index)+:`ANM_STRIDE_W];
     look_map = staging_reg[`ANM_JOB_MAP_BASE_LSB(look_index)+:`ANM_ADDR_W];
+    look_nfloor = staging_reg[`ANM_JOB_IF_NF(look_index)+:`ANM_WORD_W];
     cmap_in = staging_reg[`ANM_JOB_CM_IN_LSB(cmap_look)+:`ANM_ADDR_W];
     cmap_out = staging_reg[`ANM_JOB_CM_OUT_LSB(cmap_look)+:`ANM_ADDR_W];
   end
@@ -363,6 +380,21 @@ module anm_regs (
       if (sel_job_cmap_tc) begin
         staging_next[`ANM_JOB_CM_TC] = s_apb_pwdata[`ANM_JTC_TC];
       end
+      if (sel_job_intf) begin
+        staging_next[`ANM_JOB_IF_MODE] = s_apb_pwdata[`ANM_JIF_MODE];
+      end
+      if (sel_job_intf_ti) begin
+        staging_next[`ANM_JOB_IF_TI] = s_apb_pwdata[`ANM_JIF_TI];
+      end
+      if (sel_job_intf_pc) begin
+        staging_next[`ANM_JOB_IF_PC] = s_apb_pwdata;
+      end
+      if (sel_mask_base_lo) begin
+        staging_next[`ANM_JOB_IF_MASK] = {mask_base[`ANM_ADDR_W-1:32], s_apb_pwdata};
+      end
+      if (sel_mask_base_hi) begin
+        staging_next[`ANM_JOB_IF_MASK] = {s_apb_pwdata[ADDR_HI_W-1:0], mask_base[31:0]};
+      end
       if (sel_chmask) begin
         staging_next[`ANM_JOB_CHMASK] = chmask_next[CHMASK_W-1:0];
       end
@@ -382,6 +414,7 @@ module anm_regs (
           staging_next[
           `ANM_JOB_MAP_BASE_LSB(look_index)
           +32+:ADDR_HI_W] = s_apb_pwdata[ADDR_HI_W-1:0];
+          LOOK_NFLOOR: staging_next[`ANM_JOB_IF_NF(look_index)+:`ANM_WORD_W] = s_apb_pwdata;
           default: ;
         endcase
       end
@@ -409,8 +442,8 @@ module anm_regs (
   // Job queue and active shadow
   always @(posedge clk) begin
     if (do_push) begin
-      jobq_mem[jobq_wr_ptr_reg] <= staging_reg[CM_FIELDS_LSB-1:0];
-      jobq_cm_mem[jobq_wr_ptr_reg] <= staging_reg[`ANM_JOB_W-1:CM_FIELDS_LSB];
+      jobq_mem[jobq_wr_ptr_reg] <= staging_reg[TAIL_FIELDS_LSB-1:0];
+      jobq_tail_mem[jobq_wr_ptr_reg] <= staging_reg[`ANM_JOB_W-1:TAIL_FIELDS_LSB];
     end
   end
 
@@ -422,7 +455,7 @@ module anm_regs (
       job_cfg_reg <= {`ANM_JOB_W{1'b0}};
     end else begin
       if (job_taken) begin
-        job_cfg_reg <= {jobq_cm_mem[jobq_rd_ptr_reg], jobq_mem[jobq_rd_ptr_reg]};
+        job_cfg_reg <= {jobq_tail_mem[jobq_rd_ptr_reg], jobq_mem[jobq_rd_ptr_reg]};
       end
       if (do_push) begin
         jobq_wr_ptr_reg <= jobq_wr_ptr_reg + 1'b1;
@@ -443,8 +476,16 @@ module anm_regs (
   end
 
   // Result queue
+  wire result_blank = blank_tested && (end_status != `ANM_RES_CONFIG);
+  wire [`ANM_NBLANK_W-1:0] result_nblank = result_blank ? blank_count : {`ANM_NBLANK_W{1'b0}};
   wire [RESULT_W-1:0] result_entry = {
-    sat_count, overflow, record_count, end_status, job_cfg_reg[`ANM_JOB_TAG]
+    result_nblank,
+    result_blank,
+    sat_count,
+    overflow,
+    record_count,
+    end_status,
+    job_cfg_reg[`ANM_JOB_TAG]
   };
   wire [RESULT_W-1:0] result_head = resq_empty ? {RESULT_W{1'b0}} : resq_mem[resq_rd_ptr_reg];
   wire result_push = job_end && !resq_full;
@@ -595,8 +636,10 @@ module anm_regs (
       read_word[TAG_W-1:0] = result_head[RES_TAG_LSB+:TAG_W];
     end
     if (sel_result_status) begin
-      read_word[`ANM_RESULT_CODE]  = result_head[RES_CODE_LSB+:`ANM_RES_W];
-      read_word[`ANM_RESULT_OVF]   = result_head[RES_OVF_BIT];
+      read_word[`ANM_RESULT_CODE] = result_head[RES_CODE_LSB+:`ANM_RES_W];
+      read_word[`ANM_RESULT_OVF] = result_head[RES_OVF_BIT];
+      read_word[`ANM_RESULT_BLANK] = result_head[RES_BLANK_BIT];
+      read_word[`ANM_RESULT_NBLANK] = result_head[RES_NBLANK_LSB+:`ANM_NBLANK_W];
       read_word[`ANM_RESULT_VALID] = !resq_empty;
     end
     if (sel_result_records) begin
@@ -670,6 +713,21 @@ module anm_regs (
     if (sel_job_cmap_tc) begin
       read_word[`ANM_JTC_TC] = staging_reg[`ANM_JOB_CM_TC];
     end
+    if (sel_job_intf) begin
+      read_word[`ANM_JIF_MODE] = staging_reg[`ANM_JOB_IF_MODE];
+    end
+    if (sel_job_intf_ti) begin
+      read_word[`ANM_JIF_TI] = staging_reg[`ANM_JOB_IF_TI];
+    end
+    if (sel_job_intf_pc) begin
+      read_word = staging_reg[`ANM_JOB_IF_PC];
+    end
+    if (sel_mask_base_lo) begin
+      read_word = mask_base[31:0];
+    end
+    if (sel_mask_base_hi) begin
+      read_word[ADDR_HI_W-1:0] = mask_base[`ANM_ADDR_W-1:32];
+    end
     if (sel_chmask) begin
       read_word = chmask_padded[32*block_word+:32];
     end
@@ -681,6 +739,7 @@ module anm_regs (
         LOOK_RSTRIDE: read_word = look_rstride;
         LOOK_MAP_LO: read_word = look_map[31:0];
         LOOK_MAP_HI: read_word[ADDR_HI_W-1:0] = look_map[`ANM_ADDR_W-1:32];
+        LOOK_NFLOOR: read_word = look_nfloor;
         default: ;
       endcase
     end

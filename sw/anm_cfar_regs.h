@@ -39,8 +39,11 @@
 #define ANM_CM_TC_FRAC_BITS    16u
 #define ANM_CM_SHIFT_MIN       1u
 #define ANM_CM_SHIFT_MAX       8u
+#define ANM_IF_TI_FRAC_BITS    16u
+#define ANM_MASK_ALIGN         64u
+#define ANM_MASK_LOOK_BYTES    64u
 
-#define ANM_ID_VALUE           0x414E4D03u
+#define ANM_ID_VALUE           0x414E4D04u
 
 /* Register offsets */
 #define ANM_REG_ID             0x0000u
@@ -81,6 +84,11 @@
 #define ANM_REG_CHMASK0        0x0140u
 #define ANM_REG_CHMASK_COUNT   6u
 #define ANM_REG_CHMASK(w)      (ANM_REG_CHMASK0 + 4u * (uint32_t)(w))
+#define ANM_REG_JOB_INTF       0x0158u
+#define ANM_REG_JOB_INTF_TI    0x015Cu
+#define ANM_REG_JOB_INTF_PC    0x0160u
+#define ANM_REG_MASK_BASE_LO   0x0164u
+#define ANM_REG_MASK_BASE_HI   0x0168u
 
 /* Per-look address blocks, look l at ANM_REG_LOOK0 + l * ANM_REG_LOOK_STRIDE */
 #define ANM_REG_LOOK0          0x0180u
@@ -91,6 +99,7 @@
 #define ANM_REG_LOOK_RSTRIDE   0x000Cu
 #define ANM_REG_LOOK_MAP_LO    0x0010u
 #define ANM_REG_LOOK_MAP_HI    0x0014u
+#define ANM_REG_LOOK_NFLOOR    0x0018u
 #define ANM_REG_LOOK(l, reg) \
     (ANM_REG_LOOK0 + ANM_REG_LOOK_STRIDE * (uint32_t)(l) + (reg))
 
@@ -146,6 +155,7 @@
 #define ANM_ERR_SRC_GATHER     3u
 #define ANM_ERR_SRC_CM_RD      4u
 #define ANM_ERR_SRC_CM_WR      5u
+#define ANM_ERR_SRC_MASK       6u
 
 /* OUTSTANDING */
 #define ANM_OUTS_RD_SHIFT      0u
@@ -159,6 +169,9 @@
 #define ANM_RESULT_CODE_SHIFT    0u
 #define ANM_RESULT_CODE_MASK     0x00000007u
 #define ANM_RESULT_OVF           (1u << 8)
+#define ANM_RESULT_BLANK         (1u << 9)
+#define ANM_RESULT_NBLANK_SHIFT  16u
+#define ANM_RESULT_NBLANK_MASK   0x0FFF0000u
 #define ANM_RESULT_VALID         (1u << 31)
 #define ANM_RESULT_RECORDS_SHIFT 0u
 #define ANM_RESULT_RECORDS_MASK  0x00001FFFu
@@ -195,7 +208,11 @@
 #define ANM_CFGERR_CMODE       (1u << 12)
 #define ANM_CFGERR_CSHIFT      (1u << 13)
 #define ANM_CFGERR_CALIGN      (1u << 14)
-#define ANM_CFGERR_ALL         0x00007FFFu
+#define ANM_CFGERR_IMODE       (1u << 15)
+#define ANM_CFGERR_ICROSS      (1u << 16)
+#define ANM_CFGERR_IEST        (1u << 17)
+#define ANM_CFGERR_IALIGN      (1u << 18)
+#define ANM_CFGERR_ALL         0x0007FFFFu
 
 /* Estimators */
 #define ANM_EST_CA             0u
@@ -267,6 +284,17 @@
 #define ANM_CM_DETECT          3u
 #define ANM_CM_ALONE           4u
 
+/* JOB_INTF and JOB_INTF_TI */
+#define ANM_JIF_MODE_SHIFT     0u
+#define ANM_JIF_MODE_MASK      0x00000003u
+#define ANM_JIF_TI_SHIFT       0u
+#define ANM_JIF_TI_MASK        0x00FFFFFFu
+
+/* Interference detection modes (IMODE) */
+#define ANM_IF_OFF             0u
+#define ANM_IF_ABSOLUTE        1u
+#define ANM_IF_CROSS           2u
+
 /* Channel mask, a set bit includes the channel in the sum */
 #define ANM_CHMASK_WORD(c)     ((uint32_t)(c) / 32u)
 #define ANM_CHMASK_BIT(c)      (1u << ((uint32_t)(c) % 32u))
@@ -279,6 +307,11 @@
 #define ANM_CM_WORD_OFFSET(d, r) \
     ((uint64_t)(d) * ANM_CM_PITCH + (uint64_t)(r) * ANM_CM_WORD_BYTES)
 
+/* Blanking mask, column r of look l is bit r % 8 of byte r / 8 */
+#define ANM_MASK_LOOK_OFFSET(l) ((uint64_t)(l) * ANM_MASK_LOOK_BYTES)
+#define ANM_MASK_BYTE(r)       ((uint32_t)(r) / 8u)
+#define ANM_MASK_BIT(r)        (1u << ((uint32_t)(r) % 8u))
+
 /* Record, eight little-endian 32-bit words */
 #define ANM_REC_WORDS          8u
 #define ANM_REC_W_POS          0u
@@ -286,6 +319,8 @@
 #define ANM_REC_RANGE_MASK     0x000003FFu
 #define ANM_REC_DOPPLER_SHIFT  16u
 #define ANM_REC_DOPPLER_MASK   0x01FF0000u
+#define ANM_REC_BLANK_SHIFT    28u
+#define ANM_REC_BLANK_MASK     0xF0000000u
 
 #define ANM_REC_W_INFO         1u
 #define ANM_REC_SNR_SHIFT      0u

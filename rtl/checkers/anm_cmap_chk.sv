@@ -21,6 +21,7 @@ module anm_cmap_chk (
     input logic ws_valid,
     input logic [`ANM_RANGE_W-1:0] ws_col,
     input logic [`ANM_MAX_LOOKS*`ANM_WS_LOOK_W-1:0] ws_look,
+    input logic [`ANM_MAX_LOOKS-1:0] ws_blank,
     input logic [`ANM_MAX_LOOKS-1:0] cm_look_pass,
     input logic cm_pool_pass,
     input logic wr_req_valid,
@@ -354,6 +355,8 @@ module anm_cmap_chk (
   logic [`ANM_MAX_LOOKS*WordW-1:0] now_word;
   logic [`ANM_MAX_LOOKS*CutW-1:0] now_cut;
   logic [`ANM_MAX_LOOKS*WordW-1:0] now_new;
+  logic [`ANM_MAX_LOOKS*WordW-1:0] now_keep;
+  logic [Looks-1:0] now_blank;
   logic [Looks-1:0] now_look_pass;
   logic now_pool_pass;
   logic now_valid;
@@ -371,6 +374,7 @@ module anm_cmap_chk (
     cut_sum = '0;
     z_sum = '0;
     now_look_pass = '0;
+    now_blank = '0;
     for (int i = 0; i < Looks; i++) begin
       c   = '0;
       cut = '0;
@@ -384,6 +388,12 @@ module anm_cmap_chk (
       now_word[i*WordW+:WordW] = c;
       now_cut[i*CutW+:CutW] = cut;
       now_new[i*WordW+:WordW] = update_of(c, cut, shift, mode == `ANM_CM_INIT);
+      // A blanked cell keeps C, and Init writes it as zero
+      now_keep[i*WordW+:WordW] = (mode == `ANM_CM_INIT) ? '0 : c;
+      if (i < looks && ws_blank[i]) begin
+        now_blank[i] = 1'b1;
+        now_new[i*WordW+:WordW] = now_keep[i*WordW+:WordW];
+      end
       if (i < looks) begin
         now_look_pass[i] = (88'({cut, 32'd0}) >= 88'(tc) * 88'(c[WordW-1:16]));
       end
@@ -396,6 +406,8 @@ module anm_cmap_chk (
   logic [`ANM_MAX_LOOKS*WordW-1:0] exp_word[1:TestStage];
   logic [`ANM_MAX_LOOKS*CutW-1:0] exp_cut[1:TestStage];
   logic [`ANM_MAX_LOOKS*WordW-1:0] exp_new[1:UpdateStage];
+  logic [`ANM_MAX_LOOKS*WordW-1:0] exp_keep[1:UpdateStage];
+  logic [Looks-1:0] exp_blank[1:UpdateStage];
   logic [Looks-1:0] exp_look_pass[1:PassStage];
   logic exp_pool_pass[1:PassStage];
   logic cell_valid[1:PassStage];
@@ -407,12 +419,18 @@ module anm_cmap_chk (
     exp_word[1] <= now_word;
     exp_cut[1] <= now_cut;
     exp_new[1] <= now_new;
+    exp_keep[1] <= now_keep;
+    exp_blank[1] <= now_blank;
     for (int i = 2; i <= PassStage; i++) begin
       cell_valid[i] <= cell_valid[i-1];
       exp_look_pass[i] <= exp_look_pass[i-1];
       exp_pool_pass[i] <= exp_pool_pass[i-1];
     end
-    for (int i = 2; i <= UpdateStage; i++) exp_new[i] <= exp_new[i-1];
+    for (int i = 2; i <= UpdateStage; i++) begin
+      exp_new[i]   <= exp_new[i-1];
+      exp_keep[i]  <= exp_keep[i-1];
+      exp_blank[i] <= exp_blank[i-1];
+    end
     for (int i = 2; i <= TestStage; i++) begin
       exp_word[i] <= exp_word[i-1];
       exp_cut[i]  <= exp_cut[i-1];
@@ -451,6 +469,20 @@ module anm_cmap_chk (
           g,
           new_word[g*WordW+:WordW],
           exp_new[UpdateStage][g*WordW+:WordW]
+      );
+  end
+
+  for (genvar g = 0; g < Looks; g++) begin : g_blank
+    a_blank_word :
+    assert property (@(posedge clk) disable iff (!live)
+        cell_valid[UpdateStage] && exp_blank[UpdateStage][g] |->
+        new_word[g*WordW+:WordW] == exp_keep[UpdateStage][g*WordW+:WordW])
+    else
+      $error(
+          "cmap: blanked look %0d wrote %h, expected %h",
+          g,
+          new_word[g*WordW+:WordW],
+          exp_keep[UpdateStage][g*WordW+:WordW]
       );
   end
 
@@ -561,6 +593,12 @@ module anm_cmap_chk (
   cover property (@(posedge clk) disable iff (!rst_n) running_cell && mode == `ANM_CM_DETECT);
   c_cm_cell_alone :
   cover property (@(posedge clk) disable iff (!rst_n) running_cell && mode == `ANM_CM_ALONE);
+  c_cm_blank_keep :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cell_valid[UpdateStage] && reads && exp_blank[UpdateStage] != '0);
+  c_cm_blank_init_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cell_valid[UpdateStage] && mode == `ANM_CM_INIT && exp_blank[UpdateStage] != '0);
   c_cm_fifo_wait :
   cover property (@(posedge clk) disable iff (!rst_n)
       job_run && !unwind && reads && frame_open && !cm_room && !fifo_room && words_missing);
@@ -647,6 +685,7 @@ bind anm_cmap anm_cmap_chk u_cmap_chk (
     .ws_valid         (ws_valid),
     .ws_col           (ws_col),
     .ws_look          (ws_look),
+    .ws_blank         (ws_blank),
     .cm_look_pass     (cm_look_pass),
     .cm_pool_pass     (cm_pool_pass),
     .wr_req_valid     (wr_req_valid),

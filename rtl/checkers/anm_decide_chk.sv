@@ -1,4 +1,5 @@
-// Decision checks: fixed latency, look count, clutter gating and fusion rules, shadow loads
+// Decision checks: fixed latency, look count, clutter gating, blanking and fusion rules, shadow
+// loads
 
 `include "anm_defs.vh"
 
@@ -14,6 +15,7 @@ module anm_decide_chk (
     input logic                      sh_wr_pooled,
     input logic [               8:0] sh_wr_addr,
     input logic                      ws_valid,
+    input logic [`ANM_MAX_LOOKS-1:0] ws_blank,
     input logic [`ANM_MAX_LOOKS-1:0] cm_look_pass,
     input logic                      cm_pool_pass,
     input logic [`ANM_MAX_LOOKS-1:0] look_declare,
@@ -21,7 +23,8 @@ module anm_decide_chk (
     input logic                      dc_valid,
     input logic [`ANM_MAX_LOOKS-1:0] dc_mask,
     input logic                      dc_fused,
-    input logic [  `ANM_NLOOK_W-1:0] dc_snr_l
+    input logic [  `ANM_NLOOK_W-1:0] dc_snr_l,
+    input logic [`ANM_MAX_LOOKS-1:0] dc_blank
 );
 
   localparam int LATENCY = 17;
@@ -42,6 +45,9 @@ module anm_decide_chk (
   assign pooled = job_cfg[`ANM_JOB_POOLED];
   assign cm_detect = (job_cfg[`ANM_JOB_CM_MODE] == 3'd3);
   assign cm_alone = (job_cfg[`ANM_JOB_CM_MODE] == 3'd4);
+
+  logic [`ANM_MAX_LOOKS-1:0] look_set;
+  assign look_set = `ANM_MAX_LOOKS'((5'd1 << looks) - 5'd1);
 
   // Decisions expected from the raw spatial and clutter tests of the cell
   function automatic logic [`ANM_MAX_LOOKS-1:0] expected_mask(
@@ -84,18 +90,60 @@ module anm_decide_chk (
 
   /* verilator lint_off TICKCOUNT */
   a_clutter_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_valid |-> dc_mask == expected_mask(
+  assert property (@(posedge clk) disable iff (!rst_n) dc_valid |-> dc_mask == (expected_mask(
       $past(look_declare, LOOK_TEST_LAG), $past(cm_look_pass, CM_LAG), looks, cm_detect, cm_alone
-  ))
+  ) & ~$past(
+      ws_blank, LATENCY
+  )))
   else $error("decide: per-look decisions do not follow the clutter map mode");
 
   a_clutter_pool :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dc_valid && pooled |-> dc_fused == expected_pool(
+    dc_valid && pooled |-> dc_fused == (expected_pool(
       $past(pool_declare, POOL_TEST_LAG), $past(cm_pool_pass, CM_LAG), cm_detect, cm_alone
-  ))
+  ) && (($past(
+      ws_blank, LATENCY
+  ) & look_set) == '0)))
   else $error("decide: pooled decision does not follow the clutter map mode");
+
+  // Blanking, with the set of the cell taken where it entered
+  a_blank_no_declare :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_valid |-> (dc_mask & $past(
+      ws_blank, LATENCY
+  )) == '0)
+  else $error("decide: a blanked look declared");
+
+  a_blank_pooled :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_valid && pooled && (($past(
+      ws_blank, LATENCY
+  ) & look_set) != '0) |-> !dc_fused)
+  else $error("decide: pooled detection in a column with a blanked look");
+
+  a_blank_out :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_valid |-> dc_blank == ($past(
+      ws_blank, LATENCY
+  ) & look_set))
+  else $error("decide: dc_blank is not the set of the cell");
+
+  // A look gated in k-of-L: it passed its tests, but the blank cleared it
+  c_blank_k_of_l_gated :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_valid && !pooled && ((expected_mask(
+      $past(look_declare, LOOK_TEST_LAG), $past(cm_look_pass, CM_LAG), looks, cm_detect, cm_alone
+  ) & $past(
+      ws_blank, LATENCY
+  )) != '0));
+
+  c_blank_pooled_suppressed :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_valid && pooled && expected_pool(
+      $past(pool_declare, POOL_TEST_LAG), $past(cm_pool_pass, CM_LAG), cm_detect, cm_alone
+  ) && (($past(
+      ws_blank, LATENCY
+  ) & look_set) != '0));
   /* verilator lint_on TICKCOUNT */
+
+  a_blank_looks :
+  assert property (@(posedge clk) disable iff (!rst_n) ws_valid |-> (ws_blank & ~look_set) == '0)
+  else $error("decide: blanked look beyond L");
 
   a_mask_looks :
   assert property (@(posedge clk) disable iff (!rst_n) dc_valid |-> (dc_mask >> looks) == '0)
@@ -140,6 +188,7 @@ bind anm_decide anm_decide_chk u_decide_chk (
     .sh_wr_pooled(sh_wr_pooled),
     .sh_wr_addr  (sh_wr_addr),
     .ws_valid    (ws_valid),
+    .ws_blank    (ws_blank),
     .cm_look_pass(cm_look_pass),
     .cm_pool_pass(cm_pool_pass),
     .look_declare(look_declare),
@@ -147,5 +196,6 @@ bind anm_decide anm_decide_chk u_decide_chk (
     .dc_valid    (dc_valid),
     .dc_mask     (dc_mask),
     .dc_fused    (dc_fused),
-    .dc_snr_l    (dc_snr_l)
+    .dc_snr_l    (dc_snr_l),
+    .dc_blank    (dc_blank)
 );

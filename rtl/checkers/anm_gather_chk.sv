@@ -1,36 +1,42 @@
-// Gather checker: handshakes, queue, cap and record count
+// Gather checker: handshakes, queue, cap, record count and record position and blank fields
 
 `include "anm_defs.vh"
 
 module anm_gather_chk (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     job_clear,
-    input logic                     unwind,
-    input logic                     pk_valid,
-    input logic                     rd_cmd_valid,
-    input logic                     rd_cmd_ready,
-    input logic [  `ANM_ADDR_W-1:0] rd_cmd_addr,
-    input logic [ `ANM_BEATS_W-1:0] rd_cmd_beats,
-    input logic                     snap_valid,
-    input logic                     snap_ready,
-    input logic [  `ANM_DATA_W-1:0] snap_data,
-    input logic                     snap_last,
-    input logic                     wr_req_valid,
-    input logic                     wr_req_ready,
-    input logic [  `ANM_ADDR_W-1:0] wr_req_addr,
-    input logic [ `ANM_BEATS_W-1:0] wr_req_beats,
-    input logic                     wr_data_valid,
-    input logic                     wr_data_ready,
-    input logic [  `ANM_DATA_W-1:0] wr_data,
-    input logic                     detq_in_valid,
-    input logic                     detq_in_ready,
-    input logic                     take_beat,
-    input logic                     last_beat,
-    input logic [`ANM_RECCNT_W-1:0] kept_count,
-    input logic [`ANM_RECCNT_W-1:0] cap,
-    input logic [`ANM_RECCNT_W-1:0] record_count,
-    input logic                     overflow
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      job_clear,
+    input logic                      unwind,
+    input logic                      pk_valid,
+    input logic [`ANM_DOPPLER_W-1:0] pk_row,
+    input logic [  `ANM_RANGE_W-1:0] pk_col,
+    input logic [`ANM_MAX_LOOKS-1:0] pk_blank,
+    input logic [  `ANM_NLOOK_W-1:0] looks,
+    input logic                      take_record,
+    input logic [   `ANM_DATA_W-1:0] record,
+    input logic                      rd_cmd_valid,
+    input logic                      rd_cmd_ready,
+    input logic [   `ANM_ADDR_W-1:0] rd_cmd_addr,
+    input logic [  `ANM_BEATS_W-1:0] rd_cmd_beats,
+    input logic                      snap_valid,
+    input logic                      snap_ready,
+    input logic [   `ANM_DATA_W-1:0] snap_data,
+    input logic                      snap_last,
+    input logic                      wr_req_valid,
+    input logic                      wr_req_ready,
+    input logic [   `ANM_ADDR_W-1:0] wr_req_addr,
+    input logic [  `ANM_BEATS_W-1:0] wr_req_beats,
+    input logic                      wr_data_valid,
+    input logic                      wr_data_ready,
+    input logic [   `ANM_DATA_W-1:0] wr_data,
+    input logic                      detq_in_valid,
+    input logic                      detq_in_ready,
+    input logic                      take_beat,
+    input logic                      last_beat,
+    input logic [ `ANM_RECCNT_W-1:0] kept_count,
+    input logic [ `ANM_RECCNT_W-1:0] cap,
+    input logic [ `ANM_RECCNT_W-1:0] record_count,
+    input logic                      overflow
 );
 
   // Requests are withdrawn when unwinding starts, and the reader stops
@@ -111,6 +117,57 @@ module anm_gather_chk (
       take_beat && !unwind |-> snap_last == last_beat)
   else $error("gather snapshot run length is not 24 beats");
 
+  // Records leave in detection order with the position and blanked looks
+  // of their detection, the looks at or above L cleared
+  typedef struct packed {
+    logic [`ANM_DOPPLER_W-1:0] row;
+    logic [`ANM_RANGE_W-1:0]   col;
+    logic [`ANM_MAX_LOOKS-1:0] blank;
+  } detection_t;
+
+  detection_t kept_q[$];
+  detection_t head;
+  logic unwound_reg;
+  logic [`ANM_MAX_LOOKS-1:0] look_set;
+
+  assign look_set = `ANM_MAX_LOOKS'((5'd1 << looks) - 5'd1);
+  always_comb head = (kept_q.size() != 0) ? kept_q[0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      kept_q.delete();
+      unwound_reg <= 1'b0;
+    end else begin
+      if (unwind) unwound_reg <= 1'b1;
+      if (detq_in_valid && detq_in_ready) kept_q.push_back('{pk_row, pk_col, pk_blank});
+      if (take_record && kept_q.size() != 0) void'(kept_q.pop_front());
+    end
+  end
+
+  a_record_known :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound_reg)
+      take_record |-> kept_q.size() != 0)
+  else $error("gather record without a kept detection");
+
+  a_record_blank :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound_reg)
+      take_record && kept_q.size() != 0 |->
+          record[`ANM_REC_BLANK] == (head.blank & look_set) &&
+          record[`ANM_REC_RANGE] == head.col && record[`ANM_REC_DOPPLER] == head.row)
+  else
+    $error(
+        "gather record BLANK %b at (%0d, %0d), expected %b at (%0d, %0d)",
+        record[`ANM_REC_BLANK],
+        record[`ANM_REC_DOPPLER],
+        record[`ANM_REC_RANGE],
+        head.blank & look_set,
+        head.row,
+        head.col
+    );
+
+  c_record_blank :
+  cover property (@(posedge clk) disable iff (!rst_n) take_record && record[`ANM_REC_BLANK] != '0);
+
   // Write beats never run ahead of the requests that carry them
   localparam int BeatCountW = 24;
   logic [BeatCountW-1:0] beats_requested;
@@ -143,6 +200,12 @@ bind anm_gather anm_gather_chk u_anm_gather_chk (
     .job_clear    (job_clear),
     .unwind       (unwind),
     .pk_valid     (pk_valid),
+    .pk_row       (pk_row),
+    .pk_col       (pk_col),
+    .pk_blank     (pk_blank),
+    .looks        (looks_reg),
+    .take_record  (take_record),
+    .record       (record),
     .rd_cmd_valid (rd_cmd_valid),
     .rd_cmd_ready (rd_cmd_ready),
     .rd_cmd_addr  (rd_cmd_addr),

@@ -8,6 +8,10 @@ module anm_regs_chk (
     input logic                       psel,
     input logic                       penable,
     input logic [`ANM_APB_ADDR_W-1:0] paddr,
+    input logic                       pwrite,
+    input logic [`ANM_APB_DATA_W-1:0] pwdata,
+    input logic [                3:0] pstrb,
+    input logic [`ANM_APB_DATA_W-1:0] prdata,
     input logic                       pready,
     input logic                       pslverr,
     input logic                       irq,
@@ -26,7 +30,12 @@ module anm_regs_chk (
     input logic                       wr_err_valid,
     input logic [ `ANM_ERR_SRC_W-1:0] wr_err_source,
     input logic                       err_valid,
-    input logic [ `ANM_ERR_SRC_W-1:0] err_source
+    input logic [ `ANM_ERR_SRC_W-1:0] err_source,
+    input logic [     `ANM_RES_W-1:0] end_status,
+    input logic                       blank_tested,
+    input logic [  `ANM_NBLANK_W-1:0] blank_count,
+    input logic                       result_blank,
+    input logic [  `ANM_NBLANK_W-1:0] result_nblank
 );
 
   // APB
@@ -99,8 +108,70 @@ module anm_regs_chk (
   else $error("captured error replaced before the next job");
 
   a_err_source_code :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_source <= `ANM_ERR_SRC_CM_WR)
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_source <= `ANM_ERR_SRC_MASK)
   else $error("error source code out of range");
+
+  // Interference staging registers: a model of each, reset to 0 and
+  // written by every completed full-strobe write, against every read
+  localparam int IF_REGS = 9;
+  logic [31:0] if_addr [IF_REGS];
+  logic [31:0] if_mask [IF_REGS];
+  logic [31:0] if_model[IF_REGS];
+
+  always_comb begin
+    if_addr[0] = 32'(`ANM_REG_JOB_INTF);
+    if_mask[0] = 32'h0000_0003;
+    if_addr[1] = 32'(`ANM_REG_JOB_INTF_TI);
+    if_mask[1] = 32'h00FF_FFFF;
+    if_addr[2] = 32'(`ANM_REG_JOB_INTF_PC);
+    if_mask[2] = 32'hFFFF_FFFF;
+    if_addr[3] = 32'(`ANM_REG_MASK_BASE_LO);
+    if_mask[3] = 32'hFFFF_FFFF;
+    if_addr[4] = 32'(`ANM_REG_MASK_BASE_HI);
+    if_mask[4] = 32'h0000_00FF;
+    for (int l = 0; l < 4; l++) begin
+      if_addr[5+l] = 32'(`ANM_REG_LOOK0) + 32'(l) * 32'h20 + 32'(`ANM_REG_LOOK_NFLOOR);
+      if_mask[5+l] = 32'hFFFF_FFFF;
+    end
+  end
+
+  wire apb_done = psel && penable && pready;
+  wire apb_write_ok = apb_done && pwrite && !pslverr && pstrb == 4'hF;
+  wire apb_read_ok = apb_done && !pwrite && !pslverr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < IF_REGS; i++) if_model[i] <= '0;
+    end else if (apb_write_ok) begin
+      for (int i = 0; i < IF_REGS; i++) begin
+        if (32'(paddr) == if_addr[i]) if_model[i] <= pwdata & if_mask[i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < IF_REGS; i++) begin : g_if_reg
+    a_if_readback :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apb_read_ok && 32'(paddr) == if_addr[i] |-> prdata == if_model[i])
+    else $error("register %h read %h, expected %h", paddr, prdata, if_model[i]);
+
+    a_if_writable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apb_done && 32'(paddr) == if_addr[i] |-> !pslverr || (pwrite && pstrb != 4'hF))
+    else $error("full write or read of register %h answered PSLVERR", paddr);
+  end
+
+  a_look_word7_unmapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_done && paddr[15:7] == 9'(`ANM_REG_LOOK0 >> 7) && paddr[4:0] == 5'h1C |-> pslverr)
+  else $error("offset 0x1C of a look block answered without PSLVERR");
+
+  // Result blanking fields, sampled at job end
+  a_result_blank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end |-> result_blank == (blank_tested && end_status != `ANM_RES_CONFIG) &&
+          result_nblank == (result_blank ? blank_count : '0))
+  else $error("result blank fields are not those sampled at job end");
 
   // Interrupt and table port
   a_irq_level :
@@ -123,6 +194,10 @@ bind anm_regs anm_regs_chk u_regs_chk (
     .psel            (s_apb_psel),
     .penable         (s_apb_penable),
     .paddr           (s_apb_paddr),
+    .pwrite          (s_apb_pwrite),
+    .pwdata          (s_apb_pwdata),
+    .pstrb           (s_apb_pstrb),
+    .prdata          (s_apb_prdata),
     .pready          (s_apb_pready),
     .pslverr         (s_apb_pslverr),
     .irq             (irq),
@@ -141,5 +216,10 @@ bind anm_regs anm_regs_chk u_regs_chk (
     .wr_err_valid    (wr_err_valid),
     .wr_err_source   (wr_err_source),
     .err_valid       (err_valid_reg),
-    .err_source      (err_source_reg)
+    .err_source      (err_source_reg),
+    .end_status      (end_status),
+    .blank_tested    (blank_tested),
+    .blank_count     (blank_count),
+    .result_blank    (result_blank),
+    .result_nblank   (result_nblank)
 );

@@ -12,6 +12,7 @@ module tb_anm_cmap;
   wire cm_room; logic cm_step = 0;
   logic ws_valid = 0, ws_row_last = 0, ws_frame_last = 0; logic [8:0] ws_row = 0; logic [9:0] ws_col = 0;
   logic [4*`ANM_WS_LOOK_W-1:0] ws_look = '0;
+  logic [3:0] ws_blank = '0;
   wire [3:0] cm_look_pass; wire cm_pool_pass;
   wire wr_req_valid; logic wr_req_ready = 0; wire [39:0] wr_req_addr; wire [13:0] wr_req_beats; wire [2:0] wr_req_last_words;
   wire wr_data_valid; logic wr_data_ready = 0; wire [255:0] wr_data;
@@ -42,6 +43,10 @@ module tb_anm_cmap;
   logic [39:0] cin[4], cout[4];
   logic [63:0] ref_c[4][256][512];
   logic [31:0] cut_of[4][256][512];
+  // Blanked columns of each look, and the percentage of columns blanked
+  bit blanked[4][512];
+  int blank_pct = 0;
+  int blank_cells = 0;
   function automatic bit reads_mode(); return mode >= 2 && mode <= 4; endfunction
   function automatic bit writes_mode(); return mode >= 1 && mode <= 4; endfunction
 
@@ -174,6 +179,7 @@ module tb_anm_cmap;
       ws_valid <= 1; ws_row <= c.d; ws_col <= c.r;
       ws_row_last <= (c.r == R - 1); ws_frame_last <= (c.r == R - 1 && c.d == D - 1);
       ws_look <= {4 * `ANM_WS_LOOK_W{1'b1}};
+      for (int l = 0; l < 4; l++) ws_blank[l] <= (l < L) && blanked[l][c.r];
       for (int l = 0; l < 4; l++) begin
         logic [63:0] cl;
         logic [31:0] cu;
@@ -186,9 +192,13 @@ module tb_anm_cmap;
       p.pool = ((cut_sum << 32) >= 128'(tc) * z_sum);
       p.due = cyc + `ANM_CM_PASS_LATENCY; p.d = c.d; p.r = c.r;
       if (!unwind) passes.push_back(p);
-    end else if (cells.size() > 0 && cells[0].due < cyc) begin
-      check(0, "scan model lost a cell");
-      void'(cells.pop_front());
+    end else begin
+      if (cells.size() > 0 && cells[0].due < cyc) begin
+        check(0, "scan model lost a cell");
+        void'(cells.pop_front());
+      end
+      // Between cells the blank lines carry noise
+      ws_blank <= 4'($urandom);
     end
     if (passes.size() > 0 && passes[0].due == cyc) begin
       pass_t p;
@@ -196,6 +206,8 @@ module tb_anm_cmap;
       if (mode == 3 || mode == 4) begin
         logic [3:0] m;
         m = 4'((1 << L) - 1);
+        // The clutter test of a blanked look is not used
+        for (int l = 0; l < L; l++) if (blanked[l][p.r]) m[l] = 1'b0;
         check(((cm_look_pass ^ p.look) & m) == 0, $sformatf("look pass %b, expected %b at (%0d, %0d)", cm_look_pass & m, p.look & m, p.d, p.r));
         check(cm_pool_pass == p.pool, $sformatf("pooled pass %b, expected %b at (%0d, %0d)", cm_pool_pass, p.pool, p.d, p.r));
         pass_checked++;
@@ -245,6 +257,7 @@ module tb_anm_cmap;
     int timeout;
     set_job(jmode, jl, jr, jd, js, jtc, inplace);
     mem.delete(); wcount.delete();
+    for (int l = 0; l < 4; l++) for (int r = 0; r < 512; r++) blanked[l][r] = ($urandom_range(99, 0) < blank_pct);
     // Input map, kept as the reference because an in-place job overwrites it
     for (int l = 0; l < L; l++) for (int d = 0; d < D; d++) for (int r = 0; r < R; r++) begin
       ref_c[l][d][r] = pick_c();
@@ -289,7 +302,10 @@ module tb_anm_cmap;
       int bad = 0, extra = 0;
       for (int l = 0; l < L; l++) for (int d = 0; d < D; d++) for (int r = 0; r < R; r++) begin
         logic [39:0] a = cout[l] + 40'(4096 * d + 8 * r);
-        logic [63:0] e = ref_update(reads_mode() ? ref_c[l][d][r] : 64'd0, cut_of[l][d][r]);
+        logic [63:0] c_in = reads_mode() ? ref_c[l][d][r] : 64'd0;
+        // A blanked cell keeps its level, and Init writes it as zero
+        logic [63:0] e = blanked[l][r] ? ((mode == 1) ? 64'd0 : c_in) : ref_update(c_in, cut_of[l][d][r]);
+        if (blanked[l][r]) blank_cells++;
         if (!wcount.exists(a) || wcount[a] != 1 || mem[a] != e) begin
           bad++;
           if (bad < 5) $display("  look %0d (%0d, %0d): %h written %0d times, expected %h", l, d, r, mem[a], wcount.exists(a) ? wcount[a] : 0, e);
@@ -304,8 +320,8 @@ module tb_anm_cmap;
     end
     if (reads_mode()) check(rd_cmds == L * D * ((R + 63) / 64), $sformatf("%0d read requests, expected %0d", rd_cmds, L * D * ((R + 63) / 64)));
     else check(rd_cmds == 0, "no reads outside Learn, Detect and Alone");
-    $display("mode %0d L=%0d R=%0d D=%0d s=%0d Tc=%h inplace=%0d stall=%0d: %0d reads, %0d writes, room low %0d, %0d cells tested",
-             mode, L, R, D, s, tc, inplace, stall, rd_cmds, wr_reqs, room_low, pass_checked);
+    $display("mode %0d L=%0d R=%0d D=%0d s=%0d Tc=%h inplace=%0d stall=%0d blank=%0d%%: %0d reads, %0d writes, room low %0d, %0d cells tested",
+             mode, L, R, D, s, tc, inplace, stall, blank_pct, rd_cmds, wr_reqs, room_low, pass_checked);
     repeat (4) @(negedge clk);
   endtask
 
@@ -353,8 +369,22 @@ module tb_anm_cmap;
     traffic(20, 100, 20, 100, 10, 100);
     run_job(1, 2, 150, 2, 1, 24'h0, 0, 40);
     run_job(2, 2, 150, 2, 8, 24'h0, 0, -1);
+    // Blanked columns in every mode, all blanked, and an unwind
+    traffic(0, 10, 2, 20, 0, 100);
+    for (int jmode = 0; jmode <= 4; jmode++) begin
+      blank_pct = 30;
+      run_job(jmode, 4, 97, 3, 3, 24'h01_0000, 0, -1);
+      blank_pct = 100;
+      run_job(jmode, 2, 40, 2, 1, 24'h00_8000, jmode % 2, -1);
+    end
+    blank_pct = 50;
+    traffic(20, 100, 20, 100, 10, 100);
+    run_job(3, 3, 120, 2, 2, 24'h01_0000, 1, 100);
+    run_job(2, 3, 120, 2, 8, 24'h01_0000, 1, -1);
+    check(blank_cells > 0, "blanked cells written");
     // Random jobs
     for (int i = 0; i < 10; i++) begin
+      blank_pct = ($urandom_range(2, 0) == 0) ? 0 : $urandom_range(100, 0);
       traffic($urandom_range(40, 0), $urandom_range(200, 1), 2, $urandom_range(200, 3), $urandom_range(30, 0), $urandom_range(100, 30));
       run_job($urandom_range(4, 0), $urandom_range(4, 1), $urandom_range(300, 1), $urandom_range(3, 1), $urandom_range(8, 1),
               $urandom_range(2, 0) == 0 ? 24'($urandom) : 24'h01_0000, $urandom_range(2, 0), ($urandom_range(4, 0) == 0) ? $urandom_range(200, 0) : -1);

@@ -8,7 +8,7 @@ module tb_anm_gather;
   logic [`ANM_JOB_BASE_W-1:0] job_cfg = '0;
   logic job_clear = 0, unwind = 0;
   logic pk_valid = 0, pk_frame_end = 0, pk_noise_zero = 0, pk_cut_zero = 0;
-  logic [8:0] pk_row = 0; logic [9:0] pk_col = 0; logic [3:0] pk_mask = 0; logic [2:0] pk_npart = 0;
+  logic [8:0] pk_row = 0; logic [9:0] pk_col = 0; logic [3:0] pk_mask = 0; logic [2:0] pk_npart = 0; logic [3:0] pk_blank = 0;
   logic [15:0] pk_snr = 0, pk_roff = 0, pk_doff = 0; logic [33:0] pk_fp = 0; logic [127:0] pk_cut = 0;
   wire det_room;
   wire rd_cmd_valid; logic rd_cmd_ready = 0; wire [39:0] rd_cmd_addr; wire [13:0] rd_cmd_beats;
@@ -132,9 +132,11 @@ module tb_anm_gather;
   det_t dets[$];
 
   function automatic logic [255:0] make_record(int d, int r, logic [3:0] mask, logic [2:0] np, logic [15:0] snr,
-      bit nz, bit cz, logic [33:0] fp, logic [15:0] ro, logic [15:0] dof, logic [127:0] cut);
+      bit nz, bit cz, logic [33:0] fp, logic [15:0] ro, logic [15:0] dof, logic [127:0] cut, logic [3:0] blank);
     logic [255:0] v = '0;
     v[9:0] = r; v[24:16] = d; v[47:32] = snr;
+    // BLANK in word 0 bits 31:28, looks below L only
+    for (int l = 0; l < 4; l++) if (l < L) v[28 + l] = blank[l];
     for (int l = 0; l < 4; l++) if (l < L) v[48 + l] = mask[l];
     v[54:52] = np; v[56] = nz; v[57] = cz; v[61:60] = fp[33:32]; v[79:64] = ro; v[95:80] = dof; v[127:96] = fp[31:0];
     for (int l = 0; l < L; l++) v[128 + 32*l +: 32] = cut[32*l +: 32];
@@ -168,19 +170,21 @@ module tb_anm_gather;
     begin
       int d = 0, r = 0;
       while (sent < ndet) begin
-        det_t e; logic [3:0] m; logic [2:0] np; logic [15:0] s, ro, dof; logic [33:0] fp; logic [127:0] cut; bit nz, cz;
+        det_t e; logic [3:0] m, bl; logic [2:0] np; logic [15:0] s, ro, dof; logic [33:0] fp; logic [127:0] cut; bit nz, cz;
         if (unwind_after >= 0 && sent == unwind_after) break;
         r += $urandom_range(3, 1); if (r >= 512) begin r = r % 512; d++; end
         if ($urandom_range(9, 0) == 0) begin d++; r = $urandom_range(511, 0); end
         if (d > 255) d = 255;
-        m = $urandom; np = $urandom; s = $urandom; ro = $urandom; dof = $urandom;
+        m = $urandom; np = $urandom; bl = $urandom;
+        if (blank_looks_only) bl &= 4'((1 << L) - 1); s = $urandom; ro = $urandom; dof = $urandom;
         fp = {$urandom, $urandom}; cut = {$urandom, $urandom, $urandom, $urandom}; nz = $urandom; cz = $urandom;
         // wait for room, as the scan does, then allow up to a few cycles of lag
         while (!det_room && !$test$plusargs("flood")) @(negedge clk);
         pk_valid = 1; pk_row = d; pk_col = r; pk_mask = m; pk_npart = np; pk_snr = s; pk_noise_zero = nz;
-        pk_cut_zero = cz; pk_fp = fp; pk_roff = ro; pk_doff = dof; pk_cut = cut;
+        pk_cut_zero = cz; pk_fp = fp; pk_roff = ro; pk_doff = dof; pk_cut = cut; pk_blank = bl;
+        if (bl != 0) blank_records++;
         pk_frame_end = (sent == ndet - 1);
-        e.d = d; e.r = r; e.rec = make_record(d, r, m, np, s, nz, cz, fp, ro, dof, cut);
+        e.d = d; e.r = r; e.rec = make_record(d, r, m, np, s, nz, cz, fp, ro, dof, cut, bl);
         dets.push_back(e);
         @(negedge clk); pk_valid = 0; pk_frame_end = 0;
         if (!det_room) room_waits++;
@@ -233,7 +237,9 @@ module tb_anm_gather;
     $display("job L=%0d cap=%0d detections=%0d stall=%0d acklat<=%0d done", L, cap, ndet, stall, acklat_max);
   endtask
 
-  int crossings, room_waits;
+  int crossings, room_waits, blank_records;
+  // With this set, the blank bits above L are left clear as the peak unit sends them
+  bit blank_looks_only = 0;
   initial begin
     repeat (3) @(posedge clk); rst_n <= 1; repeat (2) @(posedge clk);
     check(det_room, "room after reset");
@@ -250,6 +256,9 @@ module tb_anm_gather;
     run_job(2, 4096, 40, 10, 50, -1);  // requests held back for hundreds of cycles
     run_job(4, 4096, 20, 0, 20, -1);
     hold_mode = 0;
+    blank_looks_only = 1;
+    for (int i = 0; i < 4; i++) run_job(i + 1, 4096, 30, 5, 20, -1);
+    check(blank_records > 0, "records with blanked looks sent");
     $display("%0d passed, %0d failed", pass, fail);
     if (fail) $fatal(1, "gather mismatches");
     $finish;

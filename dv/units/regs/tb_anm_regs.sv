@@ -11,8 +11,8 @@ module tb_anm_regs;
 
   localparam CLK_HALF = 5;
 
-  // Version 2 of the block, the first with the clutter map registers
-  localparam logic [31:0] ID_VALUE = 32'h414E_4D03;
+  // Version 4 of the block, the first with interference detection
+  localparam logic [31:0] ID_VALUE = 32'h414E_4D04;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -54,6 +54,8 @@ module tb_anm_regs;
   logic [`ANM_RECCNT_W-1:0] record_count = '0;
   logic overflow = 1'b0;
   logic [`ANM_SATCNT_W-1:0] sat_count = '0;
+  logic blank_tested = 1'b0;
+  logic [11:0] blank_count = '0;
   logic rd_err_valid = 1'b0;
   logic [1:0] rd_err_resp = '0;
   logic [`ANM_ADDR_W-1:0] rd_err_addr = '0;
@@ -97,6 +99,8 @@ module tb_anm_regs;
       .record_count   (record_count),
       .overflow       (overflow),
       .sat_count      (sat_count),
+      .blank_tested   (blank_tested),
+      .blank_count    (blank_count),
       .rd_err_valid   (rd_err_valid),
       .rd_err_resp    (rd_err_resp),
       .rd_err_addr    (rd_err_addr),
@@ -216,6 +220,10 @@ module tb_anm_regs;
     job_start = 1'b0;
   endtask
 
+  // Blank test inputs presented at the next job end
+  logic next_blank_tested = 1'b0;
+  logic [11:0] next_blank_count = '0;
+
   task automatic pulse_end(input logic [`ANM_RES_W-1:0] status,
                            input logic [`ANM_CFGERR_W-1:0] cause,
                            input logic [`ANM_RECCNT_W-1:0] records, input logic ovf,
@@ -227,6 +235,8 @@ module tb_anm_regs;
     record_count = records;
     overflow = ovf;
     sat_count = sat;
+    blank_tested = next_blank_tested;
+    blank_count = next_blank_count;
     @(negedge clk);
     job_end = 1'b0;
     end_status = '0;
@@ -234,6 +244,9 @@ module tb_anm_regs;
     record_count = '0;
     overflow = 1'b0;
     sat_count = '0;
+    // The level inputs drop with the next job, and must not reach the entry
+    blank_tested = 1'b0;
+    blank_count = 12'hFFF;
   endtask
 
   task automatic settle(input int cycles);
@@ -310,6 +323,12 @@ module tb_anm_regs;
     m = '0;
     m[`ANM_JTC_TC] = '1;
     staging.push_back('{`ANM_REG_JOB_CMAP_TC, m});
+    // Interference registers, with the field widths of the register map
+    staging.push_back('{16'h0158, mask_of(1, 0)});
+    staging.push_back('{16'h015C, mask_of(23, 0)});
+    staging.push_back('{16'h0160, 32'hFFFF_FFFF});
+    staging.push_back('{16'h0164, 32'hFFFF_FFFF});
+    staging.push_back('{16'h0168, mask_of(7, 0)});
     for (int k = 0; k < `ANM_REG_CHMASK_COUNT; k++) begin
       staging.push_back('{`ANM_REG_CHMASK0 + 16'(4 * k), 32'hFFFF_FFFF});
     end
@@ -321,6 +340,7 @@ module tb_anm_regs;
       staging.push_back('{base + `ANM_REG_LOOK_RSTRIDE, 32'hFFFF_FFFF});
       staging.push_back('{base + `ANM_REG_LOOK_MAP_LO, 32'hFFFF_FFFF});
       staging.push_back('{base + `ANM_REG_LOOK_MAP_HI, mask_of(`ANM_ADDR_W - 33, 0)});
+      staging.push_back('{base + 16'h0018, 32'hFFFF_FFFF});
     end
     for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
       logic [15:0] base = `ANM_REG_CMAP0 + 16'(l * `ANM_REG_CMAP_STRIDE);
@@ -396,6 +416,13 @@ module tb_anm_regs;
     job[`ANM_JOB_CM_SHIFT] = v[`ANM_JCM_SHIFT];
     v = staged[`ANM_REG_JOB_CMAP_TC];
     job[`ANM_JOB_CM_TC] = v[`ANM_JTC_TC];
+    job[`ANM_JOB_IF_MODE] = staged[16'h0158][1:0];
+    job[`ANM_JOB_IF_TI] = staged[16'h015C][23:0];
+    job[`ANM_JOB_IF_PC] = staged[16'h0160];
+    job[`ANM_JOB_IF_MASK] = {staged[16'h0168][7:0], staged[16'h0164]};
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      job[`ANM_JOB_IF_NF(l)+:32] = staged[16'h0198+16'(32*l)];
+    end
     for (int k = 0; k < `ANM_REG_CHMASK_COUNT; k++) begin
       mask[32*k+:32] = staged[`ANM_REG_CHMASK0+16'(4*k)];
     end
@@ -472,11 +499,15 @@ module tb_anm_regs;
   endfunction
 
   function automatic logic [31:0] result_status_word(input logic [`ANM_RES_W-1:0] code,
-                                                     input bit ovf);
+                                                     input bit ovf, input bit blank = 1'b0,
+                                                     input logic [11:0] nblank = '0);
     logic [31:0] s = '0;
     s[`ANM_RESULT_CODE]  = code;
     s[`ANM_RESULT_OVF]   = ovf;
     s[`ANM_RESULT_VALID] = 1'b1;
+    // BLANK in bit 9 and NBLANK in [27:16], as the register map gives them
+    s[9] = blank;
+    s[27:16] = nblank;
     return s;
   endfunction
 
@@ -555,11 +586,14 @@ module tb_anm_regs;
         16'h0044,
         16'h0048,
         16'h00FC,
-        16'h0158,
-        16'h015C,
-        16'h0198,
+        16'h016C,
+        16'h0170,
+        16'h017C,
         16'h019C,
-        16'h01F8,
+        16'h01BC,
+        16'h01DC,
+        16'h01FC,
+        16'h0166,
         16'h0240,
         16'h0244,
         16'h027C,
@@ -750,6 +784,110 @@ module tb_anm_regs;
     write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 0, 1));
   endtask
 
+  // Interference registers, their job fields, and the blank fields of results
+  task automatic test_interference();
+    logic [39:0] mask_base;
+    logic [31:0] floor[`ANM_MAX_LOOKS];
+    logic [31:0] other_floor;
+    logic [`ANM_JOB_W-1:0] first_job;
+    logic [`ANM_RES_W-1:0] codes[6];
+    logic tested[6];
+    logic [11:0] counts[6];
+    $display("interference registers and result blank fields");
+    write_reg(16'h0158, 32'hFFFF_FFFF);
+    expect_reg(16'h0158, 32'h0000_0003);
+    write_reg(16'h015C, 32'hFFFF_FFFF);
+    expect_reg(16'h015C, 32'h00FF_FFFF);
+    write_reg(16'h0168, 32'hFFFF_FFFF);
+    expect_reg(16'h0168, 32'h0000_00FF);
+
+    mask_base = {$urandom(), $urandom()};
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) floor[l] = $urandom();
+    write_reg(16'h0158, 32'h0000_0002);
+    write_reg(16'h015C, 32'hAB12_3456);
+    write_reg(16'h0160, 32'hDEAD_BEEF);
+    write_reg(16'h0164, mask_base[31:0]);
+    write_reg(16'h0168, {24'h0, mask_base[39:32]});
+    staged[16'h0158] = 32'h0000_0002;
+    staged[16'h015C] = 32'h0012_3456;
+    staged[16'h0160] = 32'hDEAD_BEEF;
+    staged[16'h0164] = mask_base[31:0];
+    staged[16'h0168] = {24'h0, mask_base[39:32]};
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      write_reg(16'h0198 + 16'(32 * l), floor[l]);
+      staged[16'h0198+16'(32*l)] = floor[l];
+    end
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) expect_reg(16'h0198 + 16'(32 * l), floor[l]);
+    expect_reg(16'h015C, 32'h0012_3456);
+    expect_reg(16'h0164, mask_base[31:0]);
+
+    // Two jobs queued with different settings, each keeps its own
+    stage_tag(16'h1F00);
+    push_job();
+    first_job = expected_job();
+    other_floor = ~floor[0];
+    write_reg(16'h0158, 32'h0000_0001);
+    write_reg(16'h0198, other_floor);
+    write_reg(16'h0168, 32'h0000_0000);
+    stage_tag(16'h1F01);
+    push_job();
+    pulse_start();
+    check(job_cfg === first_job, "job_cfg with interference fields");
+    check_eq(job_cfg[`ANM_JOB_IF_MODE], 2'd2, "job IMODE");
+    check_eq(job_cfg[`ANM_JOB_IF_TI], 24'h12_3456, "job TI");
+    check_eq(job_cfg[`ANM_JOB_IF_PC], 32'hDEAD_BEEF, "job PC");
+    check_eq(job_cfg[`ANM_JOB_IF_MASK], mask_base, "job mask base");
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      check_eq(job_cfg[`ANM_JOB_IF_NF(l)+:32], floor[l], $sformatf("job floor of look %0d", l));
+    end
+    pulse_end(`ANM_RES_DONE, '0, 13'd0, 1'b0, 20'd0);
+    staged[16'h0158] = 32'h0000_0001;
+    staged[16'h0198] = other_floor;
+    staged[16'h0168] = 32'h0;
+    staged[`ANM_REG_JOB_TAG] = 32'h1F01;
+    pulse_start();
+    check(job_cfg === expected_job(), "second job with its own interference fields");
+    check_eq(job_cfg[`ANM_JOB_IF_MODE], 2'd1, "second job IMODE");
+    check_eq(job_cfg[`ANM_JOB_IF_NF(0)+:32], other_floor, "second job floor of look 0");
+    check_eq(job_cfg[`ANM_JOB_IF_MASK], {8'h0, mask_base[31:0]}, "second job mask base");
+    pulse_end(`ANM_RES_DONE, '0, 13'd0, 1'b0, 20'd0);
+    write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 0, 1));
+    write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 0, 1));
+
+    // BLANK and NBLANK only for a tested job that did not fail its checks
+    codes = '{`ANM_RES_DONE, `ANM_RES_CONFIG, `ANM_RES_ABORTED, `ANM_RES_DONE, `ANM_RES_TIMEOUT,
+              `ANM_RES_BUS};
+    tested = '{1'b1, 1'b1, 1'b1, 1'b0, 1'b1, 1'b0};
+    counts = '{12'd2048, 12'd5, 12'd0, 12'd300, 12'd1, 12'd77};
+    for (int n = 0; n < 6; n++) begin
+      logic exp_blank;
+      exp_blank = tested[n] && (codes[n] != `ANM_RES_CONFIG);
+      stage_tag(16'h2000 + 16'(n));
+      push_job();
+      pulse_start();
+      next_blank_tested = tested[n];
+      next_blank_count = counts[n];
+      pulse_end(codes[n], '0, 13'd0, 1'b0, 20'd0);
+      next_blank_tested = 1'b0;
+      next_blank_count = '0;
+      settle(2);
+      expect_reg(`ANM_REG_RESULT_STATUS,
+                 result_status_word(codes[n], 1'b0, exp_blank, exp_blank ? counts[n] : 12'd0));
+      write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 1, 1));
+    end
+    expect_reg(`ANM_REG_RESULT_STATUS, 32'h0);
+    write_reg(`ANM_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Leave the interference registers clear for the tests that follow
+    foreach (staging[i]) begin
+      if (staging[i].addr >= 16'h0158 && staging[i].addr <= 16'h0168 ||
+          staging[i].addr[4:0] == 5'h18 && staging[i].addr[15:7] == 9'h3) begin
+        write_reg(staging[i].addr, 32'h0);
+        staged[staging[i].addr] = 32'h0;
+      end
+    end
+  endtask
+
   task automatic test_halt_and_irq();
     logic [`ANM_RES_W-1:0] code;
     logic [31:0] irq_expected;
@@ -787,7 +925,7 @@ module tb_anm_regs;
           (s == 3) ? `ANM_RES_ABORTED : `ANM_RES_DONE;
       halts = (s < 3);
       errors = (s < 2);
-      cause = (s == 0) ? 15'h6A5A : '0;
+      cause = (s == 0) ? 19'h5_6A5A : '0;
       stage_tag(16'h0E00 + 16'(s));
       push_job();
       push_job();
@@ -797,7 +935,7 @@ module tb_anm_regs;
       settle(2);
       check(job_pending === !halts, $sformatf("job_pending after status %0d", code));
       expect_field(`ANM_REG_STATUS, status_word(1, 1, halts), mask_of(10, 0));
-      expect_reg(`ANM_REG_CFG_ERR, {17'h0, cause});
+      expect_reg(`ANM_REG_CFG_ERR, {13'h0, cause});
       irq_expected = '0;
       irq_expected[`ANM_IRQ_JOB_END] = 1'b1;
       irq_expected[`ANM_IRQ_ERROR] = errors;
@@ -939,6 +1077,16 @@ module tb_anm_regs;
     expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_SLVERR, 3'd5));
     expect_reg(`ANM_REG_ERR_ADDR_LO, 32'h0000_0E00);
     expect_reg(`ANM_REG_ERR_ADDR_HI, 32'h80);
+    end_bus_job();
+
+    // Mask write error, source 6
+    stage_tag(16'h0F16);
+    push_job();
+    pulse_start();
+    inject_error(1'b0, `ANM_RESP_DECERR, 40'hC1_2345_6740, 3'd6);
+    expect_reg(`ANM_REG_ERR_INFO, err_info_word(`ANM_RESP_DECERR, 3'd6));
+    expect_reg(`ANM_REG_ERR_ADDR_LO, 32'h2345_6740);
+    expect_reg(`ANM_REG_ERR_ADDR_HI, 32'hC1);
     end_bus_job();
 
     // Clutter read and clutter write in one cycle keep the read, and a
@@ -1239,6 +1387,7 @@ module tb_anm_regs;
     test_job_queue();
     test_clutter_registers();
     test_result_queue();
+    test_interference();
     test_halt_and_irq();
     test_error_capture();
     test_status_inputs();
