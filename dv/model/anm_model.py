@@ -36,6 +36,9 @@ LEVEL_MAX = (1 << LEVEL_BITS) - 1
 LEVEL_FRACTION = 32
 TEST_FRACTION = 16
 TC_MAX = (1 << 24) - 1
+TI_MAX = (1 << 24) - 1
+MASK_BYTES = 64
+MASK_ALIGN = 64
 
 EST_CA, EST_GO, EST_SO, EST_WCA, EST_CC, EST_OS, EST_CMLD, EST_OS2D, EST_CMLD2D = range(9)
 EST_NAMES = {"CA": EST_CA, "GO": EST_GO, "SO": EST_SO, "WCA": EST_WCA,
@@ -49,6 +52,9 @@ CMODE_NAMES = {"OFF": CMODE_OFF, "INIT": CMODE_INIT, "LEARN": CMODE_LEARN,
 CMODES_READING = (CMODE_LEARN, CMODE_DETECT, CMODE_ALONE)
 CMODES_WRITING = (CMODE_INIT, CMODE_LEARN, CMODE_DETECT, CMODE_ALONE)
 CMODES_TESTING = (CMODE_DETECT, CMODE_ALONE)
+
+IMODE_OFF, IMODE_ABSOLUTE, IMODE_CROSS = range(3)
+IMODE_NAMES = {"OFF": IMODE_OFF, "ABSOLUTE": IMODE_ABSOLUTE, "CROSS": IMODE_CROSS}
 
 RES_NONE, RES_DONE, RES_CONFIG, RES_BUS, RES_TIMEOUT, RES_ABORTED = range(6)
 
@@ -67,6 +73,10 @@ CFGERR_STRIDE = 11
 CFGERR_CMODE = 12
 CFGERR_CSHIFT = 13
 CFGERR_CALIGN = 14
+CFGERR_IMODE = 15
+CFGERR_ICROSS = 16
+CFGERR_IEST = 17
+CFGERR_IALIGN = 18
 
 # ERR_INFO SOURCE codes, bits [6:4]
 ERR_SOURCE_LSB = 4
@@ -76,6 +86,7 @@ ERR_SRC_MAP = 2
 ERR_SRC_GATHER = 3
 ERR_SRC_CMAP_READ = 4
 ERR_SRC_CMAP_WRITE = 5
+ERR_SRC_MASK_WRITE = 6
 
 ARID_CUBE = 0
 ARID_SNAP = 1
@@ -116,15 +127,21 @@ REG_SNAP_BASE_HI = 0x0134
 REG_JOB_CMAP = 0x0138
 REG_JOB_CMAP_TC = 0x013C
 REG_CHMASK0 = 0x0140
+REG_JOB_INTF = 0x0158
+REG_JOB_INTF_TI = 0x015C
+REG_JOB_INTF_PC = 0x0160
+REG_MASK_BASE_LO = 0x0164
+REG_MASK_BASE_HI = 0x0168
 REG_LOOK0 = 0x0180
 REG_LOOK_STRIDE = 0x0020
+LOOK_NFLOOR = 0x0018
 REG_CMAP0 = 0x0200
 REG_CMAP_STRIDE = 0x0010
 REG_CMAP_CIN_LO = 0x0000
 REG_CMAP_CIN_HI = 0x0004
 REG_CMAP_COUT_LO = 0x0008
 REG_CMAP_COUT_HI = 0x000C
-ID_VALUE = 0x414E4D03
+ID_VALUE = 0x414E4D04
 
 CTRL_PUSH = 1 << 0
 CTRL_ABORT = 1 << 1
@@ -139,6 +156,8 @@ IRQ_ERROR = 1 << 1
 IRQ_TIMEOUT = 1 << 2
 RESULT_VALID = 1 << 31
 RESULT_OVF = 1 << 8
+RESULT_BLANK = 1 << 9
+RESULT_NBLANK_LSB = 16
 
 # Sentinel above every map word, for padding the OS window
 _VOID = 1 << 40
@@ -179,6 +198,11 @@ class Job:
     tc: int = 0
     cin: list = field(default_factory=lambda: [0] * MAX_LOOKS)
     cout: list = field(default_factory=lambda: [0] * MAX_LOOKS)
+    imode: int = IMODE_OFF
+    ti: int = 0
+    pc: int = WORD_MAX
+    nf: list = field(default_factory=lambda: [0] * MAX_LOOKS)
+    mask_base: int = 0
 
     @classmethod
     def from_dict(cls, fields):
@@ -192,11 +216,13 @@ class Job:
                 value = EST_NAMES[value.upper()]
             elif key == "cmode" and isinstance(value, str) and value.upper() in CMODE_NAMES:
                 value = CMODE_NAMES[value.upper()]
+            elif key == "imode" and isinstance(value, str) and value.upper() in IMODE_NAMES:
+                value = IMODE_NAMES[value.upper()]
             elif isinstance(value, str):
                 value = int(value, 0)
             elif isinstance(value, list):
                 value = [int(v, 0) if isinstance(v, str) else v for v in value]
-            if key in ("cube_base", "dstride", "rstride", "map_base", "cin", "cout"):
+            if key in ("cube_base", "dstride", "rstride", "map_base", "cin", "cout", "nf"):
                 value = list(value) + [0] * (MAX_LOOKS - len(value))
             setattr(job, key, value)
         return job
@@ -223,6 +249,11 @@ class Job:
             (REG_SNAP_BASE_HI, (self.snap_base >> 32) & 0xFF),
             (REG_JOB_CMAP, (self.cmode & 7) | (self.cshift & 0xF) << 8),
             (REG_JOB_CMAP_TC, self.tc & TC_MAX),
+            (REG_JOB_INTF, self.imode & 3),
+            (REG_JOB_INTF_TI, self.ti & TI_MAX),
+            (REG_JOB_INTF_PC, self.pc & WORD_MAX),
+            (REG_MASK_BASE_LO, self.mask_base & WORD_MAX),
+            (REG_MASK_BASE_HI, (self.mask_base >> 32) & 0xFF),
         ]
         for index in range(CHANNELS // 32):
             writes.append((REG_CHMASK0 + 4 * index,
@@ -236,6 +267,7 @@ class Job:
                 (base + 0x0C, self.rstride[look] & WORD_MAX),
                 (base + 0x10, self.map_base[look] & WORD_MAX),
                 (base + 0x14, (self.map_base[look] >> 32) & 0xFF),
+                (base + LOOK_NFLOOR, self.nf[look] & WORD_MAX),
             ]
         for look in range(MAX_LOOKS):
             base = REG_CMAP0 + REG_CMAP_STRIDE * look
@@ -251,6 +283,11 @@ class Job:
     def doppler_reach(self):
         """W = max(Td+Gd, 1), the rows on each side a CUT row needs."""
         return max(self.td + self.gd, 1)
+
+    @property
+    def blanking(self):
+        """The column tests run (IMODE Absolute or Cross)."""
+        return (self.imode & 3) in (IMODE_ABSOLUTE, IMODE_CROSS)
 
 
 class Memory:
@@ -342,6 +379,16 @@ def config_errors(job, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
             bases.append(job.cin[look])
     if any(base % BEAT_BYTES for base in bases):
         bits |= 1 << CFGERR_CALIGN
+    imode = job.imode & 3
+    if imode == 3:
+        bits |= 1 << CFGERR_IMODE
+    if imode == IMODE_CROSS and job.looks < 2:
+        bits |= 1 << CFGERR_ICROSS
+    if imode != IMODE_OFF and (est == EST_WCA
+                               or (job.pooled and est not in (EST_CA, EST_CC))):
+        bits |= 1 << CFGERR_IEST
+    if imode != IMODE_OFF and (job.mask_base & ADDR_MASK) % MASK_ALIGN:
+        bits |= 1 << CFGERR_IALIGN
     return bits
 
 
@@ -405,47 +452,56 @@ def _range_arm(prefix, lo, hi, length):
     return prefix[:, hi_c] - prefix[:, lo_c], hi_c - lo_c
 
 
-def window_sums(power, tr, gr, td, gd, censor):
+def window_sums(power, tr, gr, td, gd, censor, blanked=None):
     """Arm sums and counts of every CUT of one look's map (D, R).
 
     Returns a dict of (D, R) arrays: CUT, U, V, A, B, nU, nV, the censored
-    sums UC, VC, AC, BC and their counts nUC, nVC, nAC, nBC.
+    sums UC, VC, AC, BC and their counts nUC, nVC, nAC, nBC. blanked (R,) marks
+    the look's blanked columns, which the range arms skip as if outside the map.
+    The Doppler arms lie in the CUT's own column and are never skipped.
     """
     power = np.asarray(power, dtype=np.int64)
     rows, length = power.shape
     kept = np.where(power > censor, 0, power)
     kept_count = (power <= censor).astype(np.int64)
+    used = np.ones(power.shape, dtype=np.int64)
+    if blanked is not None:
+        used[:, np.asarray(blanked, dtype=bool)] = 0
     r = np.arange(length)
     out = {"CUT": power.copy()}
 
-    for name, values in (("", power), ("C", kept), ("count", kept_count)):
+    for name, values in (("", power), ("C", kept), ("count", kept_count),
+                         ("used", np.ones_like(power))):
         prefix = np.zeros((rows, length + 1), dtype=np.int64)
-        prefix[:, 1:] = np.cumsum(values, axis=1)
-        lead, lead_n = _range_arm(prefix, r - gr - tr, r - gr - 1, length)
-        lag, lag_n = _range_arm(prefix, r + gr + 1, r + gr + tr, length)
+        prefix[:, 1:] = np.cumsum(values * used, axis=1)
+        lead, _ = _range_arm(prefix, r - gr - tr, r - gr - 1, length)
+        lag, _ = _range_arm(prefix, r + gr + 1, r + gr + tr, length)
         arm_a = np.zeros_like(power)
         arm_b = np.zeros_like(power)
         for k in range(1, td + 1):
             arm_a += np.roll(values, gd + k, axis=0)
             arm_b += np.roll(values, -(gd + k), axis=0)
         if name == "":
-            out.update(U=lead, V=lag, A=arm_a, B=arm_b,
-                       nU=np.broadcast_to(lead_n, power.shape).copy(),
-                       nV=np.broadcast_to(lag_n, power.shape).copy())
+            out.update(U=lead, V=lag, A=arm_a, B=arm_b)
         elif name == "C":
             out.update(UC=lead, VC=lag, AC=arm_a, BC=arm_b)
-        else:
+        elif name == "count":
             out.update(nUC=lead, nVC=lag, nAC=arm_a, nBC=arm_b)
+        else:
+            out.update(nU=lead, nV=lag)
     return out
 
 
-def range_training(power, tr, gr):
-    """Range training cells of every CUT, (D, R, 2*Tr), void cells = _VOID."""
+def range_training(power, tr, gr, blanked=None):
+    """Range training cells of every CUT, (D, R, 2*Tr), void cells = _VOID.
+    Blanked columns are void like the cells outside the map."""
     power = np.asarray(power, dtype=np.int64)
     rows, length = power.shape
     pad = tr + gr
     padded = np.full((rows, length + 2 * pad), _VOID, dtype=np.int64)
     padded[:, pad:pad + length] = power
+    if blanked is not None:
+        padded[:, pad + np.flatnonzero(np.asarray(blanked, dtype=bool))] = _VOID
     offsets = list(range(-gr - tr, -gr)) + list(range(gr + 1, gr + tr + 1))
     r = np.arange(length)
     cols = np.stack([pad + r + o for o in offsets], axis=1)
@@ -481,10 +537,11 @@ def _order_statistic(words, rank, summed):
 
 # Estimators
 
-def estimate(job, sums, power=None):
+def estimate(job, sums, power=None, blanked=None):
     """Z, m and table index n of one look (all (D, R) arrays).
 
     m = 0 means the look makes no decision. Z is int64 (WCA Z stays below 2^55).
+    sums must come from window_sums with the same blanked columns.
     """
     est = job.est
     n1 = sums["nU"] + job.td
@@ -528,7 +585,7 @@ def estimate(job, sums, power=None):
     if est in (EST_OS, EST_CMLD, EST_OS2D, EST_CMLD2D):
         if power is None:
             raise ValueError("OS and CMLD need the power map")
-        words = range_training(power, job.tr, job.gr)
+        words = range_training(power, job.tr, job.gr, blanked)
         n = sums["nU"] + sums["nV"]
         td = 0
         if est in (EST_OS2D, EST_CMLD2D):
@@ -660,13 +717,23 @@ def pooled_clutter_test(cuts, levels, tc):
     return np.asarray((cut_sum << LEVEL_FRACTION) >= tc * level_sum, dtype=bool)
 
 
-def clutter_levels(job, maps, levels):
-    """Output clutter levels (L, D, R) uint64 of a job, None when Off."""
+def clutter_levels(job, maps, levels, flags=None):
+    """Output clutter levels (L, D, R) uint64 of a job, None when Off.
+
+    A blanked cell keeps its level, except in Init, which writes it as 0.
+    """
     cmode = job.cmode & 7
     if cmode == CMODE_INIT:
-        return clutter_init(maps[:job.looks])
+        updated = clutter_init(maps[:job.looks])
+        if flags is not None:
+            updated = np.where(flags[:, None, :], np.uint64(0), updated)
+        return updated
     if cmode in CMODES_READING:
-        return clutter_update(maps[:job.looks], levels, job.cshift & 0xF)
+        updated = clutter_update(maps[:job.looks], levels, job.cshift & 0xF)
+        if flags is not None:
+            updated = np.where(flags[:, None, :], np.asarray(levels, dtype=np.uint64),
+                               updated)
+        return updated
     return None
 
 
@@ -690,29 +757,90 @@ def clutter_writes(job, levels):
     return out
 
 
+# Interference detection
+
+def column_sums(maps, clip):
+    """F[l][r] = sum over d of min(P[l][d][r], Pc), (L, R) int64 (below 2^40)."""
+    maps = np.asarray(maps, dtype=np.int64)
+    return np.minimum(maps, int(clip) & WORD_MAX).sum(axis=1)
+
+
+def blank_flags(job, maps):
+    """Blanked columns (L, R) bool of a job, None when IMODE is Off.
+
+    The products reach 2^64, so the tests run on Python integers.
+    """
+    if not job.blanking:
+        return None
+    sums = column_sums(maps[:job.looks], job.pc)
+    ti = job.ti & TI_MAX
+    flags = np.zeros((job.looks, job.range), dtype=bool)
+    for look in range(job.looks):
+        for r in range(job.range):
+            left = int(sums[look, r]) << TEST_FRACTION
+            if (job.imode & 3) == IMODE_ABSOLUTE:
+                right = ti * (job.nf[look] & WORD_MAX) * job.doppler
+            else:
+                right = ti * min(int(sums[other, r]) for other in range(job.looks)
+                                 if other != look)
+            flags[look, r] = left >= right
+    return flags
+
+
+def blank_sets(flags, looks, length):
+    """Per column, the set of blanked looks as bits (R,) int64."""
+    if flags is None:
+        return None
+    weights = (1 << np.arange(looks, dtype=np.int64))[:, None]
+    return (np.asarray(flags, dtype=np.int64) * weights).sum(axis=0)
+
+
+def mask_writes(job, flags):
+    """The two full beats of each look's mask at mask_base + 64*l."""
+    out = []
+    full = b"\xff" * BEAT_BYTES
+    for look in range(job.looks):
+        data = bytearray(MASK_BYTES)
+        for r in np.flatnonzero(flags[look]):
+            data[r // 8] |= 1 << (r % 8)
+        base = job.mask_base + MASK_BYTES * look
+        for beat in range(MASK_BYTES // BEAT_BYTES):
+            out.append(((base + BEAT_BYTES * beat) & ADDR_MASK,
+                        bytes(data[BEAT_BYTES * beat:BEAT_BYTES * (beat + 1)]), full))
+    return out
+
+
 @dataclass
 class Decisions:
     looks: list          # per look: dict of window sums, z, m, n, decided
     fused: np.ndarray    # (D, R) bool
-    fused_power: np.ndarray  # (D, R) int64, sum of the L looks' CUT words
+    fused_power: np.ndarray  # (D, R) int64, sum of the unblanked looks' CUT words
     pooled: dict = None
+    blanked: np.ndarray = None   # (L, R) bool, None when IMODE is Off
+    sets: np.ndarray = None      # (R,) blanked looks of each column as bits
 
 
-def decide(job, maps, table, levels=None):
+def decide(job, maps, table, levels=None, flags=None):
     """Per-look decisions, fused decision and fused power of a whole frame.
 
     levels holds the input clutter levels (L, D, R), needed in Detect and Alone.
     Each look keeps its spatial decision and, in those modes, its clutter test.
+    flags gives the blanked columns (L, R); by default the job's column tests
+    make them from the maps.
     """
     cmode = job.cmode & 7
     testing = cmode in CMODES_TESTING
     if testing and levels is None:
         raise ValueError("Detect and Alone need the input clutter levels")
+    if flags is None:
+        flags = blank_flags(job, maps)
     per_look = []
     scale = cut_scale(job.est)
     for look in range(job.looks):
-        sums = window_sums(maps[look], job.tr, job.gr, job.td, job.gd, job.censor)
-        z, m, n = estimate(job, sums, maps[look])
+        blanked = None if flags is None else flags[look]
+        sums = window_sums(maps[look], job.tr, job.gr, job.td, job.gd, job.censor,
+                           blanked)
+        z, m, n = estimate(job, sums, maps[look], blanked)
         multiplier = table_lookup(table, job.trow * TROW_ENTRIES, n)
         spatial = test_decision(sums["CUT"], m, scale, multiplier, z)
         entry = dict(sums=sums, z=z, m=m, n=n, spatial=spatial, decided=spatial)
@@ -722,9 +850,16 @@ def decide(job, maps, table, levels=None):
                 entry["decided"] = spatial & entry["clutter"]
             else:
                 entry["decided"] = entry["clutter"]
+        if blanked is not None:
+            for key in ("spatial", "clutter", "decided"):
+                if key in entry:
+                    entry[key] = entry[key] & ~blanked[None, :]
         per_look.append(entry)
 
-    fused_power = np.sum(maps[:job.looks], axis=0)
+    if flags is None:
+        fused_power = np.sum(maps[:job.looks], axis=0)
+    else:
+        fused_power = np.sum(np.where(flags[:, None, :], 0, maps[:job.looks]), axis=0)
     pooled = None
     if job.pooled:
         z_pool = sum(p["z"] for p in per_look)
@@ -743,14 +878,18 @@ def decide(job, maps, table, levels=None):
     else:
         votes = sum(p["decided"].astype(np.int64) for p in per_look)
         fused = votes >= job.fuse_k
-    return Decisions(per_look, fused, fused_power, pooled)
+    if flags is not None and job.pooled:
+        fused = fused & ~flags.any(axis=0)[None, :]
+    return Decisions(per_look, fused, fused_power, pooled, flags,
+                     blank_sets(flags, job.looks, job.range))
 
 
 # Local maximum, offsets and SNR
 
-def neighbours(d, r, rows, length):
+def neighbours(d, r, rows, length, sets=None):
     """3x3 neighbours of (d, r): Doppler wraps, range clips, the CUT itself
-    (reached by wrapping when D <= 2) is left out. Each position once."""
+    (reached by wrapping when D <= 2) is left out. Each position once. With
+    sets, a column whose blanked looks differ from the CUT's is left out too."""
     seen = []
     for i in (-1, 0, 1):
         for j in (-1, 0, 1):
@@ -759,19 +898,21 @@ def neighbours(d, r, rows, length):
             nd, nr = (d + i) % rows, r + j
             if nr < 0 or nr >= length or (nd, nr) == (d, r):
                 continue
+            if sets is not None and sets[nr] != sets[r]:
+                continue
             if (nd, nr) not in seen:
                 seen.append((nd, nr))
     return seen
 
 
-def is_reported(d, r, fused_power, fused, filter_on):
+def is_reported(d, r, fused_power, fused, filter_on, sets=None):
     if not fused[d, r]:
         return False
     if not filter_on:
         return True
     rows, length = fused_power.shape
     centre = int(fused_power[d, r])
-    for nd, nr in neighbours(d, r, rows, length):
+    for nd, nr in neighbours(d, r, rows, length, sets):
         value = int(fused_power[nd, nr])
         if value > centre:
             return False
@@ -823,7 +964,11 @@ def detection_record(job, decisions, d, r):
     snr, cut_zero, noise_zero = snr_code(cut_sum, len(part), noise_sum,
                                          noise_count)
 
-    if 0 < r < length - 1:
+    sets = decisions.sets
+    inside = 0 < r < length - 1
+    if inside and sets is not None:
+        inside = sets[r - 1] == sets[r] == sets[r + 1]
+    if inside:
         range_offset = parabolic_offset(fp[d, r - 1], fp[d, r], fp[d, r + 1])
     else:
         range_offset = 0
@@ -832,8 +977,9 @@ def detection_record(job, decisions, d, r):
 
     power = int(fp[d, r])
     mask = sum(1 << look for look in range(job.looks) if look_bits[look])
+    blank = 0 if sets is None else int(sets[r])
     words = [0] * 8
-    words[0] = (r & 0x3FF) | (d & 0x1FF) << 16
+    words[0] = (r & 0x3FF) | (d & 0x1FF) << 16 | (blank & 0xF) << 28
     words[1] = (snr | mask << 16 | len(part) << 20 | noise_zero << 24
                 | cut_zero << 25 | ((power >> 32) & 3) << 28)
     words[2] = (range_offset & 0xFFFF) | (doppler_offset & 0xFFFF) << 16
@@ -844,6 +990,7 @@ def detection_record(job, decisions, d, r):
     fields = dict(d=d, r=r, snr=snr, mask=mask, npart=len(part),
                   noise_zero=noise_zero, cut_zero=cut_zero, power=power,
                   range_offset=range_offset, doppler_offset=doppler_offset,
+                  blank=blank,
                   cut=[int(decisions.looks[l]["sums"]["CUT"][d, r])
                        for l in range(job.looks)])
     return fields, image
@@ -865,10 +1012,14 @@ class JobResult:
     writes: dict = field(default_factory=dict)    # beat addr -> (data, mask)
     records: dict = field(default_factory=dict)   # beat addr -> record image
     clutter: np.ndarray = None   # output levels (L, D, R) of Python ints
+    blank_flags: np.ndarray = None   # (L, R) bool, None when IMODE is Off
+    blank_tested: int = 0
+    nblank: int = 0
 
     @property
     def status_word(self):
-        return RESULT_VALID | (self.overflow << 8) | self.status
+        return (RESULT_VALID | (self.nblank << RESULT_NBLANK_LSB) | (self.blank_tested * RESULT_BLANK)
+                | (self.overflow << 8) | self.status)
 
 
 def map_writes(job, maps):
@@ -899,12 +1050,19 @@ def run_job(job, mem, table, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
 
     maps, sat_count = integrate(job, mem)
     levels = read_clutter(job, mem) if (job.cmode & 7) in CMODES_READING else None
-    decisions = decide(job, maps, table, levels)
+    flags = blank_flags(job, maps)
+    decisions = decide(job, maps, table, levels, flags)
     result = JobResult(status=RES_DONE, sat_count=sat_count, tag=job.tag,
                        maps=maps, decisions=decisions)
     for addr, data, mask in map_writes(job, maps):
         result.writes[addr] = (data, mask)
-    updated = clutter_levels(job, maps, levels)
+    if flags is not None:
+        result.blank_flags = flags
+        result.blank_tested = 1
+        result.nblank = int(flags.sum())
+        for addr, data, mask in mask_writes(job, flags):
+            result.writes[addr] = (data, mask)
+    updated = clutter_levels(job, maps, levels, flags)
     if updated is not None:
         result.clutter = updated.astype(object)
         for addr, data, mask in clutter_writes(job, updated):
@@ -915,7 +1073,7 @@ def run_job(job, mem, table, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
     for d in range(job.doppler):
         for r in range(job.range):
             if not is_reported(d, r, decisions.fused_power, decisions.fused,
-                               job.filter):
+                               job.filter, decisions.sets):
                 continue
             if count >= job.cap:
                 result.overflow = 1

@@ -519,6 +519,121 @@ def clutter_cycles(job, cfg, extra):
     return int(2 * chunks * latency * 100 / max(100 - stall, 10))
 
 
+# Interference detection and blanking
+
+BLANK_SHARE = 0.3       # jobs that run the column tests
+BLANK_FAULT = 0.3       # cases with a job failing one of the blanking checks
+
+
+def blanking_allowed(job):
+    """Estimator and fusion that the blanking checks accept."""
+    if job["est"] == am.EST_WCA:
+        return False
+    return not job["pooled"] or job["est"] in (am.EST_CA, am.EST_CC)
+
+
+def draw_raise(rng, job):
+    """A few columns of one look with a raised noise floor."""
+    length = job["range"]
+    first = rng.randrange(length)
+    last = min(length - 1, first + pick(rng, [(3, 0), (3, rng.randint(1, 3)),
+                                               (1, rng.randint(4, 16))]))
+    entry = {"look": rng.randrange(job["looks"]),
+             "cols": {"from": first, "to": last},
+             "factor_db": round(pick(rng, [(4, rng.uniform(3, 15)),
+                                           (1, rng.uniform(15, 30)),
+                                           (1, rng.uniform(0.5, 3))]), 1)}
+    job["scene"].setdefault("raise", []).append(entry)
+
+
+def blank_keys(rng, job):
+    """IMODE, Ti, Pc and Nf of a job, and its comment word."""
+    looks = job["looks"]
+    mean = job["scene"]["noise_mean"]
+    cross = looks >= 2 and rng.random() < 0.5
+    keys = {"imode": "CROSS" if cross else "ABSOLUTE"}
+    keys["ti"] = "0x%06X" % pick(rng, [(1, 0), (1, am.TI_MAX),
+                                       (1, rng.getrandbits(24)),
+                                       (7, int(rng.uniform(1.1, 4.0) * 65536))])
+    keys["pc"] = pick(rng, [(5, am.WORD_MAX), (3, int(mean * rng.uniform(1.5, 8))),
+                            (1, rng.getrandbits(32)), (1, 0)])
+    keys["nf"] = [pick(rng, [(6, int(mean * rng.uniform(0.5, 1.5))),
+                             (1, 0), (1, am.WORD_MAX), (1, rng.getrandbits(32))])
+                  for _ in range(am.MAX_LOOKS)]
+    return keys, "blank %s" % keys["imode"].lower()
+
+
+def mask_base_of(rng, slot, wrap):
+    """A 64-byte aligned mask in the job's slot, clear of its other items.
+
+    The items of a slot take its first few tens of MB, so the second half is
+    free. A wrapped job's items reach into slot 0 from address 0, and its mask
+    goes to the middle of that slot instead.
+    """
+    offset = SLOT_BYTES // 2 + am.MASK_ALIGN * rng.randrange(1 << 20)
+    return (0 if wrap else slot * SLOT_BYTES) + offset
+
+
+def blank_fault(rng, job):
+    """Make a job fail one of the blanking checks. Returns the word and bits."""
+    checks = ["IMODE", "IEST", "IALIGN"]
+    if job["looks"] == 1:
+        checks.append("ICROSS")
+    check = rng.choice(checks)
+    bits = 0
+    if check == "IMODE":
+        job["imode"] = 3
+        bits = 1 << am.CFGERR_IMODE
+        if not blanking_allowed(job):
+            bits |= 1 << am.CFGERR_IEST
+    elif check == "ICROSS":
+        job["imode"] = "CROSS"
+        bits = 1 << am.CFGERR_ICROSS
+        if not blanking_allowed(job):
+            bits |= 1 << am.CFGERR_IEST
+    elif check == "IEST":
+        if job["pooled"] and rng.random() < 0.5:
+            job["est"] = rng.choice([am.EST_GO, am.EST_SO, am.EST_OS2D, am.EST_CMLD2D])
+            job["osk"] = edge_biased(rng, 1, 2 * job["tr"])
+        else:
+            job["est"] = am.EST_WCA
+        bits = 1 << am.CFGERR_IEST
+    else:
+        job["mask_base"] += pick(rng, [(3, am.BEAT_BYTES), (1, rng.randint(1, 63))])
+        bits = 1 << am.CFGERR_IALIGN
+        if not blanking_allowed(job):
+            bits |= 1 << am.CFGERR_IEST
+    return "fails %s" % check, bits
+
+
+def draw_blanking(rng, jobs, slots, wrap_job, faults):
+    """Turn some jobs into blanking jobs, and maybe one into a failing one.
+
+    This stream is drawn after every other field, so a job that stays Off
+    keeps all of its draws. Jobs already drawn to fail a check are left alone.
+    """
+    fault_job = None
+    if rng.random() < BLANK_FAULT:
+        fault_job = rng.randrange(len(jobs))
+        # A job on a clutter map chain stays as planned
+        if fault_job in faults or "cmap" in jobs[fault_job]:
+            fault_job = None
+    for index, job in enumerate(jobs):
+        chosen = rng.random() < BLANK_SHARE
+        if index != fault_job and (not chosen or index in faults
+                                   or not blanking_allowed(job)):
+            continue
+        keys, word = blank_keys(rng, job)
+        job.update(keys)
+        job["mask_base"] = mask_base_of(rng, slots[index], index == wrap_job)
+        for _ in range(pick(rng, [(2, 0), (5, 1), (2, 2)])):
+            draw_raise(rng, job)
+        if index == fault_job:
+            word, bits = blank_fault(rng, job)
+            faults[index] = bits
+        job["comment"] += " " + word
+
+
 def draw_cfg(rng):
     return {
         "rd_lat": pick(rng, [(2, rng.randint(1, 8)), (3, rng.randint(9, 120)),
@@ -638,6 +753,8 @@ def draw_case(seed, profile):
     estimator_rng = random.Random("%s:%d:estimator" % (profile, seed))
     for job in jobs:
         draw_two_d(estimator_rng, job)
+    blank_rng = random.Random("%s:%d:blank" % (profile, seed))
+    draw_blanking(blank_rng, jobs, slots, wrap_job, faults)
     steps, changes = draw_steps(rng, count, faults)
     slow = stress_clutter(clutter_rng, cfg, jobs, steps)
     return {
@@ -735,7 +852,7 @@ def readable(key, value):
     """Addresses in hex and the estimator by name (gen_case reads both)."""
     if key in ("cube_base", "map_base"):
         return ["0x%010X" % v for v in value]
-    if key in ("rec_base", "snap_base"):
+    if key in ("rec_base", "snap_base", "mask_base"):
         return "0x%010X" % value
     if key == "est":
         return [name for name, code in am.EST_NAMES.items() if code == value][0]

@@ -845,7 +845,7 @@ def test_clutter_registers():
     assert [writes[0x210 + 4 * k] for k in range(4)] == [0x20, 0, 0, 0]
     assert [writes[0x230 + 4 * k] for k in range(4)] == [0, 0, 0x40, 0]
     assert all(a in writes for a in range(0x200, 0x240, 4))
-    assert am.ID_VALUE == 0x414E4D03
+    assert am.ID_VALUE == 0x414E4D04
 
 
 def test_clutter_runs():
@@ -1033,3 +1033,502 @@ def test_masked_write_keeps_unstrobed_bytes():
     mem = am.Memory()
     mem.write_masked(0x40, bytes(range(32)), b"\xff" * 16 + b"\x00" * 16)
     assert mem.read(0x40, 32) == bytes(range(16)) + b"\xa5" * 16
+
+
+# Interference detection and blanking
+
+def column_maps():
+    """Two looks, D = 2, R = 4. With Pc = 60, F = [20, 110, 16, 60] and [6, 8, 10, 12]."""
+    return np.array([[[10, 50, 7, 0], [10, 80, 9, 100]],
+                     [[1, 2, 3, 4], [5, 6, 7, 8]]], dtype=np.int64)
+
+
+def blank_job(**fields):
+    base = dict(looks=2, range=4, doppler=2, tr=1, gr=0, td=0, gd=0, fuse_k=1, pc=60)
+    base.update(fields)
+    return job_with(**base)
+
+
+def test_column_sums_clip():
+    sums = am.column_sums(column_maps(), 60)
+    assert sums.tolist() == [[20, 110, 16, 60], [6, 8, 10, 12]]
+    assert am.column_sums(column_maps(), 0xFFFFFFFF).tolist() == [[20, 130, 16, 100],
+                                                                  [6, 8, 10, 12]]
+
+
+def test_absolute_flags():
+    # Ti = 1.5, D = 2: look 0 needs F >= 1.5*20*2 = 60, look 1 F >= 1.5*4*2 = 12
+    job = blank_job(imode="Absolute", ti=0x18000, nf=[20, 4])
+    flags = am.blank_flags(job, column_maps())
+    assert flags.tolist() == [[False, True, False, True], [False, False, False, True]]
+    # one less on the floor of look 1 and its column 2 (F = 10 >= 1.5*3*2) joins
+    job.nf = [20, 3, 0, 0]
+    assert am.blank_flags(job, column_maps())[1].tolist() == [False, False, True, True]
+
+
+def test_cross_flags():
+    # Ti = 2.0: look 0 against 2*F1 = [12, 16, 20, 24], look 1 against 2*F0
+    job = blank_job(imode="cross", ti="0x20000")
+    flags = am.blank_flags(job, column_maps())
+    assert flags.tolist() == [[True, True, False, True], [False] * 4]
+    # a third look that is low in column 1 sets the minimum there for both others
+    maps = np.concatenate([column_maps(), [[[3, 0, 50, 50], [3, 1, 50, 50]]]])
+    job = blank_job(looks=3, imode="CROSS", ti=0x20000)
+    flags = am.blank_flags(job, maps)
+    # F2 = [6, 1, 60, 60]: look 0 min [6, 1, 10, 12], look 1 min [6, 1, 16, 60],
+    # look 2 min [6, 8, 10, 12]
+    assert flags.tolist() == [[True, True, False, True], [False, True, False, False],
+                              [False, False, True, True]]
+
+
+def test_ti_zero_blanks_everything():
+    for imode, nf in (("absolute", [2**32 - 1] * 4), ("cross", [0] * 4)):
+        job = blank_job(imode=imode, ti=0, nf=nf)
+        assert am.blank_flags(job, np.zeros((2, 2, 4), dtype=np.int64)).all()
+    assert am.blank_flags(blank_job(imode="off"), column_maps()) is None
+
+
+def test_absolute_products_are_exact():
+    # D = 256 saturated words: F*2^16 = 256*(2^32-1)*2^16. Against Ti*Nf*D
+    # with Nf = 2^32-1 that is blanked for Ti = 1.0 exactly and not one step above.
+    maps = np.full((1, 256, 1), 2**32 - 1, dtype=np.int64)
+    job = job_with(looks=1, range=1, doppler=256, imode=1, ti=0x10000, nf=[2**32 - 1])
+    assert am.blank_flags(job, maps).tolist() == [[True]]
+    job.ti = 0x10001
+    assert am.blank_flags(job, maps).tolist() == [[False]]
+    job.ti, job.pc = 0xFFFFFF, 2**32 - 1
+    maps2 = np.concatenate([maps, maps])
+    job2 = job_with(looks=2, range=1, doppler=256, imode=2, ti=0x10000)
+    assert am.blank_flags(job2, maps2).tolist() == [[True], [True]]
+    job2.ti = 0x10001
+    assert am.blank_flags(job2, maps2).tolist() == [[False], [False]]
+
+
+def test_blank_registers():
+    job = job_with(imode="Cross", ti="0xABCDEF", pc=0x12345678, nf=[1, "0x22"],
+                   mask_base=0x12_3456_7840)
+    writes = dict(job.register_writes())
+    assert job.nf == [1, 0x22, 0, 0]
+    assert writes[0x158] == 2 and writes[0x15C] == 0xABCDEF
+    assert writes[0x160] == 0x12345678
+    assert (writes[0x164], writes[0x168]) == (0x34567840, 0x12)
+    assert [writes[0x180 + 0x20 * k + 0x18] for k in range(4)] == [1, 0x22, 0, 0]
+    assert job_with().pc == 0xFFFFFFFF
+    assert dict(job_with().register_writes())[0x160] == 0xFFFFFFFF
+    assert dict(job_with(imode="OFF").register_writes())[0x158] == 0
+
+
+@pytest.mark.parametrize("fields, bits", [
+    (dict(imode=1), 0),
+    (dict(imode=3), 1 << 15),
+    (dict(imode=3, mask_base=32), (1 << 15) | (1 << 18)),
+    (dict(imode=2), 1 << 16),
+    (dict(imode=2, looks=2, fuse_k=2), 0),
+    (dict(imode=2, looks=0, fuse_k=0, pooled=1), (1 << 0) | (1 << 16)),
+    (dict(imode=1, est="WCA"), 1 << 17),
+    (dict(imode=0, est="WCA"), 0),
+    (dict(imode=3, est="WCA"), (1 << 15) | (1 << 17)),
+    (dict(imode=1, looks=2, pooled=1, est="CA"), 0),
+    (dict(imode=1, looks=2, pooled=1, est="CC"), 0),
+    (dict(imode=1, looks=2, pooled=1, est="GO"), 1 << 17),
+    (dict(imode=1, looks=2, pooled=1, est="OS", osk=4), 1 << 17),
+    (dict(imode=1, looks=2, pooled=1, est="OS2D", osk=4), 1 << 17),
+    (dict(imode=0, looks=2, pooled=1, est="OS2D", osk=4), 0),
+    (dict(imode=1, looks=2, pooled=0, fuse_k=1, est="CMLD2D", osk=4), 0),
+    (dict(imode=1, mask_base=32), 1 << 18),
+    (dict(imode=2, mask_base=0xFF_FFFF_FFC0, looks=3, fuse_k=1), 0),
+    (dict(imode=0, mask_base=8), 0),
+    (dict(imode=2, looks=1, est="WCA", mask_base=0x10), (1 << 16) | (1 << 17) | (1 << 18)),
+])
+def test_blank_config_errors(fields, bits):
+    base = dict(looks=1, range=40, doppler=8, tr=8, gr=1, td=1, gd=0, fuse_k=1,
+                dstride=[30720] * 4)
+    base.update(fields)
+    assert am.config_errors(job_with(**base)) == bits
+
+
+def test_blank_config_bit_names():
+    assert (am.CFGERR_IMODE, am.CFGERR_ICROSS, am.CFGERR_IEST, am.CFGERR_IALIGN) == \
+        (15, 16, 17, 18)
+
+
+# Blanked training cells on the ramp map, D = 3, R = 12, Tr = 3, Gr = 1, Td = 1
+
+def blanked_estimate(est, columns, **extra):
+    power = ramp_map(3, 12)
+    blanked = np.zeros(12, dtype=bool)
+    blanked[list(columns)] = True
+    job = job_with(est=est, range=12, doppler=3, tr=3, gr=1, td=1, gd=0, **extra)
+    sums = am.window_sums(power, 3, 1, 1, 0, job.censor, blanked)
+    z, m, n = am.estimate(job, sums, power, blanked)
+    return sums, (int(z[1, 5]), int(m[1, 5]), int(n[1, 5]))
+
+
+def test_blanked_range_cells_counts():
+    # CUT (1, 5): U = columns 1, 3 (2 blanked) = 102+104, V = 108+109+110,
+    # A = 6, B = 206
+    sums, _ = blanked_estimate(am.EST_CA, [2])
+    assert [int(sums[k][1, 5]) for k in ("U", "V", "A", "B", "nU", "nV")] == \
+        [206, 327, 6, 206, 2, 3]
+
+
+@pytest.mark.parametrize("est, columns, extra, want", [
+    (am.EST_CA, [2], {}, (745, 7, 7)),
+    (am.EST_GO, [2], {}, (533, 4, 7)),         # 212*4 < 533*3, lagging half
+    (am.EST_SO, [2], {}, (533, 4, 7)),         # leading arm shortened to 2
+    (am.EST_SO, [2, 8], {}, (0, 0, 6)),        # both shortened, not used
+    (am.EST_SO, [], {}, (315, 4, 8)),          # nothing blanked: 309+6 against 533
+    (am.EST_CC, [2], dict(censor=108), (320, 4, 4)),   # 102 104 108 and 6
+    (am.EST_OS, [2], dict(osk=4), (109, 1, 5)),        # k' = ceil(20/6) = 4
+    (am.EST_CMLD, [2], dict(osk=4), (423, 4, 5)),
+    (am.EST_OS2D, [2], dict(osk=4), (108, 1, 7)),      # k' = ceil(28/8) = 4
+    (am.EST_CMLD2D, [2], dict(osk=4), (320, 4, 7)),
+    # every range cell blanked: OS has nothing, the 2D forms keep the two Doppler words
+    (am.EST_OS, [1, 2, 3, 7, 8, 9], dict(osk=4), (0, 0, 0)),
+    (am.EST_CMLD, [1, 2, 3, 7, 8, 9], dict(osk=4), (0, 0, 0)),
+    (am.EST_OS2D, [1, 2, 3, 7, 8, 9], dict(osk=4), (6, 1, 2)),    # k' = 1
+    (am.EST_CMLD2D, [1, 2, 3, 7, 8, 9], dict(osk=8), (212, 2, 2)),  # k' = 2
+    (am.EST_CA, [1, 2, 3, 7, 8, 9], {}, (212, 2, 2)),
+    (am.EST_GO, [1, 2, 3, 7, 8, 9], {}, (206, 1, 2)),  # 6*1 < 206*1
+    # the CUT's own column is blanked: its Doppler arms still count
+    (am.EST_CA, [5], {}, (309 + 327 + 6 + 206, 8, 8)),
+])
+def test_blanked_estimators(est, columns, extra, want):
+    assert blanked_estimate(est, columns, **extra)[1] == want
+
+
+def naive_blanked(power, d, r, job, blanked):
+    """Estimator rule cell by cell, with blanked columns as outside the map."""
+    rows, length = power.shape
+    inside = [c for c in range(length) if c not in blanked]
+    lead = [int(power[d, c]) for c in range(r - job.gr - job.tr, r - job.gr) if c in inside]
+    lag = [int(power[d, c]) for c in range(r + job.gr + 1, r + job.gr + job.tr + 1)
+           if c in inside]
+    doppler = [int(power[(d - job.gd - k) % rows, r]) for k in range(1, job.td + 1)]
+    doppler += [int(power[(d + job.gd + k) % rows, r]) for k in range(1, job.td + 1)]
+    if job.est in (am.EST_OS, am.EST_CMLD, am.EST_OS2D, am.EST_CMLD2D):
+        words = lead + lag
+        span = 2 * job.tr
+        if job.est in (am.EST_OS2D, am.EST_CMLD2D):
+            words += doppler
+            span += 2 * job.td
+        words.sort()
+        n = len(words)
+        rank = -(-job.osk * n // span)
+        if n == 0:
+            return 0, 0, 0
+        if job.est in (am.EST_OS, am.EST_OS2D):
+            return words[rank - 1], 1, n
+        return sum(words[:rank]), rank, n
+    # the sums rules only look at the arm lists, so the plain checker applies
+    # to a map whose blanked cells are removed from the row
+    n1 = len(lead) + job.td
+    n2 = len(lag) + job.td
+    h1 = sum(lead) + sum(doppler[:job.td])
+    h2 = sum(lag) + sum(doppler[job.td:])
+    if job.est == am.EST_CA:
+        return h1 + h2, n1 + n2, n1 + n2
+    if job.est == am.EST_CC:
+        kept = [v for v in lead + lag + doppler if v <= job.censor]
+        return sum(kept), len(kept), len(kept)
+    ok1, ok2 = n1 > 0, n2 > 0
+    if job.est == am.EST_SO:
+        ok1 = ok1 and len(lead) == job.tr
+        ok2 = ok2 and len(lag) == job.tr
+    if ok1 and ok2:
+        first = h1 * n2 >= h2 * n1 if job.est == am.EST_GO else h1 * n2 <= h2 * n1
+        return (h1, n1, n1 + n2) if first else (h2, n2, n1 + n2)
+    if ok1:
+        return h1, n1, n1 + n2
+    if ok2:
+        return h2, n2, n1 + n2
+    return 0, 0, n1 + n2
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_blanked_estimators_against_cell_by_cell(seed):
+    rng = np.random.default_rng(400 + seed)
+    rows = int(rng.integers(3, 10))
+    tr = int(rng.integers(1, 6))
+    gr = int(rng.integers(0, 3))
+    td = int(rng.integers(0, min(8, (rows - 1) // 2) + 1))
+    gd = int(rng.integers(0, min(3, (rows - 1) // 2 - td) + 1))
+    length = 2 * (tr + gr) + 1 + int(rng.integers(0, 12))
+    power = rng.integers(0, 40, size=(rows, length)).astype(np.int64)
+    power[rng.random(power.shape) < 0.1] = 2**32 - 1
+    blanked = rng.random(length) < 0.3
+    for est in (0, 1, 2, 4, 5, 6, 7, 8):
+        job = job_with(est=est, range=length, doppler=rows, tr=tr, gr=gr, td=td, gd=gd,
+                       censor=30, osk=int(rng.integers(1, 2 * tr + 1)))
+        sums = am.window_sums(power, tr, gr, td, gd, job.censor, blanked)
+        z, m, n = am.estimate(job, sums, power, blanked)
+        where = set(int(c) for c in np.flatnonzero(blanked))
+        for d in range(rows):
+            for r in range(length):
+                want = naive_blanked(power, d, r, job, where)
+                assert (int(z[d, r]), int(m[d, r]), int(n[d, r])) == want, (est, d, r)
+
+
+# Fusion, filter, offsets and records with blanked columns
+
+def two_look_flags(length, look, columns, looks=2):
+    flags = np.zeros((looks, length), dtype=bool)
+    flags[look, list(columns)] = True
+    return flags
+
+
+def test_and_job_declares_nothing_in_blanked_columns():
+    # T = 0 lets every look declare every cell it is allowed to
+    maps = np.full((2, 3, 8), 5, dtype=np.int64)
+    job = job_with(looks=2, fuse_k=2, range=8, doppler=3, tr=1, gr=0, td=0, filter=0)
+    flags = two_look_flags(8, 1, [2, 3])
+    out = am.decide(job, maps, [0] * am.TABLE_ENTRIES, flags=flags)
+    assert out.fused[0].tolist() == [True, True, False, False, True, True, True, True]
+    assert out.looks[0]["decided"].all()
+    assert out.looks[1]["decided"][0].tolist() == [True, True, False, False] + [True] * 4
+    # one-of-two keeps look 0's decision there
+    job.fuse_k = 1
+    assert am.decide(job, maps, [0] * am.TABLE_ENTRIES, flags=flags).fused.all()
+
+
+def test_two_of_four():
+    # Td = 1 keeps every window in use whatever is blanked around it
+    maps = np.full((4, 3, 6), 5, dtype=np.int64)
+    job = job_with(looks=4, fuse_k=2, range=6, doppler=3, tr=1, gr=0, td=1, filter=0)
+    flags = np.zeros((4, 6), dtype=bool)
+    flags[[0, 1, 2], 1] = True       # one look left in column 1
+    flags[[0, 1], 2] = True          # two left in column 2
+    flags[:, 4] = True
+    out = am.decide(job, maps, [0] * am.TABLE_ENTRIES, flags=flags)
+    assert out.fused[1].tolist() == [True, False, True, True, False, True]
+    assert out.fused_power[1].tolist() == [20, 5, 10, 20, 0, 20]
+
+
+def test_pooled_blanked_column_declares_nothing():
+    maps = np.full((2, 3, 6), 5, dtype=np.int64)
+    job = job_with(looks=2, pooled=1, fuse_k=0, range=6, doppler=3, tr=1, gr=0, td=0,
+                   filter=0, imode=1)
+    flags = two_look_flags(6, 1, [3])
+    out = am.decide(job, maps, [0] * am.TABLE_ENTRIES, flags=flags)
+    assert out.fused[0].tolist() == [True, True, True, False, True, True]
+    # look 0 still reports its own decision in MASK
+    assert bool(out.looks[0]["decided"][0, 3])
+    # column 2 has one training cell blanked in look 1: n_p = 2 + 1
+    assert int(out.pooled["n"][0, 2]) == 3 and int(out.pooled["m"][0, 2]) == 3
+    assert int(out.pooled["n"][0, 0]) == 2 and int(out.pooled["n"][0, 1]) == 4
+
+
+def neighbour_frame():
+    """Two equal looks, D = 3, R = 8, row 1 = [1, 2, 9, 6, 3, 4, 7, 5], other rows 1.
+    Look 1 is blanked in column 2, so the fused power of row 1 is
+    [2, 4, 9, 12, 6, 8, 14, 10]."""
+    row = [1, 2, 9, 6, 3, 4, 7, 5]
+    look = np.ones((3, 8), dtype=np.int64)
+    look[1] = row
+    maps = np.stack([look, look])
+    job = job_with(looks=2, fuse_k=1, range=8, doppler=3, tr=1, gr=0, td=0, filter=1,
+                   imode=2)
+    flags = two_look_flags(8, 1, [2])
+    return job, maps, am.decide(job, maps, [0] * am.TABLE_ENTRIES, flags=flags)
+
+
+def test_filter_skips_neighbours_of_another_set():
+    job, maps, out = neighbour_frame()
+    assert out.fused_power[1].tolist() == [2, 4, 9, 12, 6, 8, 14, 10]
+    assert out.sets.tolist() == [0, 0, 2, 0, 0, 0, 0, 0]
+    fp, fused, sets = out.fused_power, out.fused, out.sets
+    assert am.neighbours(1, 3, 3, 8, sets) == [(0, 3), (0, 4), (1, 4), (2, 3), (2, 4)]
+    assert am.neighbours(1, 2, 3, 8, sets) == [(0, 2), (2, 2)]
+    # (1, 2) is a maximum once the 12 in column 3 is left out
+    assert am.is_reported(1, 2, fp, fused, 1, sets)
+    assert not am.is_reported(1, 2, fp, fused, 1)
+    assert am.is_reported(1, 3, fp, fused, 1, sets)
+    assert am.is_reported(1, 1, fp, fused, 1, sets)      # 4 against 2s only
+    assert not am.is_reported(1, 4, fp, fused, 1, sets)
+
+
+def test_offsets_and_record_next_to_blanked_column():
+    job, maps, out = neighbour_frame()
+    fields, image = am.detection_record(job, out, 1, 3)
+    assert fields["range_offset"] == 0            # column 2 has another set
+    assert fields["blank"] == 0 and fields["power"] == 12
+    # (1, 6): p- = 8, p0 = 14, p+ = 10, delta = -2/-20 = 0.1, 409.6 bins/4096
+    fields, _ = am.detection_record(job, out, 1, 6)
+    assert fields["range_offset"] == 410
+    # (1, 2): look 1 blanked, FP and the noise over look 0 alone, both CUT words
+    fields, image = am.detection_record(job, out, 1, 2)
+    words = [int.from_bytes(image[4 * k:4 * k + 4], "little") for k in range(8)]
+    assert words[0] == 2 | 1 << 16 | 2 << 28
+    assert (words[1] >> 16) & 0xF == 1 and (words[1] >> 20) & 7 == 1
+    assert words[3] == 9 and words[4:] == [9, 9, 0, 0]
+    assert words[2] & 0xFFFF == 0
+    # DOFF in the same column: p- = 1, p0 = 9, p+ = 1 gives 0, look 0 powers only
+    assert words[2] >> 16 == 0
+    # SNR over look 0: CUT 9, noise columns 1 and 3 (2 + 6) over 2 cells, 10*log10(9/4)
+    assert fields["snr"] == round(256 * 10 * math.log10(9 / 4))
+
+
+def test_doppler_offset_is_kept_in_blanked_set():
+    job, maps, _ = neighbour_frame()
+    maps = maps.copy()
+    maps[:, 0, 2] = 3
+    maps[:, 2, 2] = 5
+    out = am.decide(job, maps, [0] * am.TABLE_ENTRIES, flags=two_look_flags(8, 1, [2]))
+    fields, _ = am.detection_record(job, out, 1, 2)
+    # look 0: p- = 3, p0 = 9, p+ = 5, c = -10, delta = -2/-20 = 0.1
+    assert fields["doppler_offset"] == 410 and fields["range_offset"] == 0
+
+
+def test_blanked_clutter_levels():
+    maps = np.array([[[20, 20, 20]], [[4, 4, 4]]], dtype=np.int64)
+    levels = np.full((2, 1, 3), 10 * UNIT, dtype=np.uint64)
+    flags = np.array([[False, True, False], [False, False, True]])
+    learn = job_with(looks=2, range=3, doppler=1, cmode="learn", cshift=1)
+    out = am.clutter_levels(learn, maps, levels, flags)
+    assert out.tolist() == [[[15 * UNIT, 10 * UNIT, 15 * UNIT]], [[7 * UNIT, 7 * UNIT, 10 * UNIT]]]
+    for cmode in ("detect", "alone"):
+        job = job_with(looks=2, range=3, doppler=1, cmode=cmode, cshift=1)
+        assert am.clutter_levels(job, maps, levels, flags).tolist() == out.tolist()
+    init = job_with(looks=2, range=3, doppler=1, cmode="init")
+    assert am.clutter_levels(init, maps, levels, flags).tolist() == \
+        [[[20 * UNIT, 0, 20 * UNIT]], [[4 * UNIT, 4 * UNIT, 0]]]
+    assert am.clutter_levels(init, maps, levels).tolist() == \
+        [[[20 * UNIT] * 3], [[4 * UNIT] * 3]]
+
+
+def test_blanked_look_fails_its_clutter_test():
+    # Alone with Tc = 0 passes every clutter test, but not in a blanked column
+    maps = np.full((1, 1, 5), 100, dtype=np.int64)
+    levels = np.zeros((1, 1, 5), dtype=np.uint64)
+    job = job_with(looks=1, est="CC", censor=0, fuse_k=1, range=5, doppler=1, tr=1, gr=0,
+                   td=0, cmode="alone", cshift=3, tc=0, imode=1, filter=0)
+    flags = np.array([[False, False, True, False, False]])
+    out = am.decide(job, maps, [0] * am.TABLE_ENTRIES, levels, flags)
+    assert out.fused[0].tolist() == [True, True, False, True, True]
+
+
+def test_mask_bytes():
+    job = job_with(looks=2, range=20, mask_base=0x10_0000_0040)
+    flags = np.zeros((2, 20), dtype=bool)
+    flags[0, [0, 9, 19]] = True
+    flags[1, 7] = True
+    beats = am.mask_writes(job, flags)
+    assert [addr for addr, _, _ in beats] == [0x1000000040 + 32 * k for k in range(4)]
+    assert all(mask == b"\xff" * 32 for _, _, mask in beats)
+    assert beats[0][1] == bytes([0x01, 0x02, 0x08]) + bytes(29)
+    assert beats[1][1] == bytes(32)
+    assert beats[2][1] == bytes([0x80]) + bytes(31)
+    # R = 512, every column: 64 bytes of ones
+    job = job_with(looks=1, range=512, mask_base=2**40 - 64)
+    beats = am.mask_writes(job, np.ones((1, 512), dtype=bool))
+    assert [addr for addr, _, _ in beats] == [2**40 - 64, 2**40 - 32]
+    assert beats[0][1] + beats[1][1] == b"\xff" * 64
+
+
+def small_blank_job(mem, **extra):
+    """One look, R = 16, D = 4, CA with Tr = 2, Gr = 0, Td = 0. Every cell
+    has power 4 except column 9 (power 100) and a target at (2, 4) of 64."""
+    fields = dict(looks=1, est=am.EST_CA, range=16, doppler=4, tr=2, gr=0, td=0, gd=0,
+                  shift=0, chmask=1, cap=8, cube_base=[0x100000], dstride=[16 * 768],
+                  map_base=[0x200000], rec_base=0x300000, snap_base=0x310000,
+                  mask_base=0x320000, filter=1)
+    fields.update(extra)
+    for d in range(4):
+        for r in range(16):
+            cell = np.zeros((am.CHANNELS, 2), dtype="<i2")
+            cell[0, 0] = 10 if r == 9 else (8 if (d, r) == (2, 4) else 2)
+            mem.write(0x100000 + 16 * 768 * d + 768 * r, cell.tobytes())
+    return job_with(**fields)
+
+
+def test_job_with_blanking_end_to_end():
+    mem = am.Memory()
+    table = [8 << 16] * am.TABLE_ENTRIES
+    plain = am.run_job(small_blank_job(mem), mem, table)
+    # F = 16 a column, 400 in column 9, 76 in column 4. Absolute, Nf = 4, Ti = 2.0:
+    # blanked when F >= 32
+    job = small_blank_job(mem, imode="absolute", ti=0x20000, nf=[4])
+    result = am.run_job(job, mem, table)
+    assert result.status == am.RES_DONE
+    assert np.flatnonzero(result.blank_flags[0]).tolist() == [4, 9]
+    assert result.nblank == 2 and result.blank_tested == 1
+    assert result.status_word == am.RESULT_VALID | 1 << 9 | 2 << 16 | am.RES_DONE
+    assert plain.status_word == am.RESULT_VALID | am.RES_DONE
+    assert result.writes[0x320000] == (bytes([0x10, 0x02]) + bytes(30), b"\xff" * 32)
+    assert result.writes[0x320020] == (bytes(32), b"\xff" * 32)
+    # column 9 is a plateau kept at row 0, and both blanked columns give nothing
+    assert [(det["d"], det["r"]) for det in plain.detections] == [(0, 9), (2, 4)]
+    assert result.detections == [] and result.records == {}
+    # Ti = 1.0 blanks every column (F >= 16)
+    everything = am.run_job(small_blank_job(mem, imode=1, ti=0x10000, nf=[4]), mem, table)
+    assert everything.nblank == 16 and everything.record_count == 0
+    # the map words are written in both
+    assert all(plain.writes[a] == result.writes[a] for a in plain.writes
+               if 0x200000 <= a < 0x210000)
+
+
+def test_blanking_without_blanked_columns_changes_no_record():
+    mem = am.Memory()
+    table = [8 << 16] * am.TABLE_ENTRIES
+    plain = am.run_job(small_blank_job(mem), mem, table)
+    for imode in ("absolute", "cross"):
+        looks = 1 if imode == "absolute" else 2
+        extra = dict(looks=looks, fuse_k=1, imode=imode, ti=0xFFFFFF, nf=[2**32 - 1] * 2,
+                     cube_base=[0x100000] * 2, dstride=[16 * 768] * 2,
+                     map_base=[0x200000, 0x240000])
+        if imode == "absolute":
+            base = small_blank_job(mem, **{k: v for k, v in extra.items()
+                                           if k not in ("looks",)})
+        else:
+            base = small_blank_job(mem, **extra)
+        result = am.run_job(base, mem, table)
+        reference = plain if looks == 1 else am.run_job(
+            small_blank_job(mem, **dict(extra, imode=0)), mem, table)
+        assert result.nblank == 0 and result.blank_tested == 1
+        assert result.records == reference.records
+        assert result.detections == reference.detections
+        extra_writes = set(result.writes) - set(reference.writes)
+        assert extra_writes == {0x320000 + 32 * k for k in range(2 * looks)}
+        assert all(result.writes[a][0] == bytes(32) for a in extra_writes)
+
+
+def test_false_alarms_in_blanked_columns_keep_the_fused_rate():
+    # Two looks, AND, per-look rows for 1e-2 so the fused design rate is 1e-4.
+    # Look 1 is blanked in columns 20 to 39. Lowering k to one there would let
+    # look 0 alone declare at 1e-2, about 51 of the 5,120 cells.
+    rng = np.random.default_rng(18)
+    rows, length = 256, 64
+    job = job_with(looks=2, fuse_k=2, est="CA", range=length, doppler=rows, tr=8, gr=1,
+                   td=0, gd=0, filter=0, imode=1)
+    entries = th.row_entries(job, 1e-2)
+    table = [None] * am.TABLE_ENTRIES
+    for index, entry in entries.items():
+        table[index] = entry
+    maps = np.rint(rng.exponential(1e5, size=(2, rows, length))).astype(np.int64)
+    flags = two_look_flags(length, 1, range(20, 40))
+    out = am.decide(job, maps, table, flags=flags)
+    blanked = out.fused[:, 20:40]
+    look0 = out.looks[0]["decided"][:, 20:40]
+    assert int(blanked.sum()) == 0
+    # look 0 alone runs near its own 1e-2 there, so the count above could fail
+    assert 25 <= int(look0.sum()) <= 85
+    # the unblanked columns keep about 1e-4 each (44 columns, 1.1 expected)
+    assert int(out.fused.sum()) <= 6
+
+
+def test_blanked_tables_cover_every_count():
+    # With blanking on, any range arm can be cut short, so every count has an entry
+    job = job_with(est="CA", range=64, tr=4, gr=1, td=1, imode=1)
+    assert sorted(th.row_entries(job, 1e-3)) == list(range(2, 11))
+    job = job_with(est="OS2D", range=64, tr=4, gr=1, td=1, osk=6, imode=2, looks=2)
+    assert sorted(th.row_entries(job, 1e-3)) == list(range(2, 11))
+    job = job_with(est="CA", range=64, tr=4, gr=1, td=1, imode=1, looks=2, pooled=1)
+    assert sorted(th.pooled_entries(job, 1e-3)) == list(range(0, 21))
+    # the count-only estimators match the unblanked entries where both exist
+    plain = th.row_entries(job_with(est="CA", range=64, tr=4, gr=1, td=1), 1e-3)
+    blanked = th.row_entries(job_with(est="CA", range=64, tr=4, gr=1, td=1, imode=1), 1e-3)
+    assert all(blanked[n] == plain[n] for n in plain)
+    pooled = job_with(est="CA", range=64, tr=4, gr=1, td=1, looks=2, pooled=1)
+    blanked = th.pooled_entries(job_with(est="CA", range=64, tr=4, gr=1, td=1, looks=2,
+                                         pooled=1, imode=1), 1e-3)
+    assert all(blanked[n] == entry for n, entry in th.pooled_entries(pooled, 1e-3).items())

@@ -193,7 +193,11 @@ def clutter_entry(pfa, shift):
 # Window shapes
 
 def window_shapes(job):
-    """Distinct (nU, nV) over the CUT positions of the job's range."""
+    """Distinct (nU, nV) over the CUT positions of the job's range. Blanked
+    columns can shorten either arm to any length, so with blanking on every
+    pair up to Tr is possible."""
+    if job.blanking:
+        return [(a, b) for a in range(job.tr + 1) for b in range(job.tr + 1)]
     shapes = set()
     for r in range(job.range):
         lo = max(r - job.gr - job.tr, 0)
@@ -228,6 +232,8 @@ def shape_pfa(job, n_lead, n_lag, looks):
     est = job.est
     n1 = n_lead + job.td
     n2 = n_lag + job.td
+    if est == EST_CA and n1 + n2 == 0:
+        return 0, None
     if est == EST_CA:
         return looks * (n1 + n2), lambda t: pfa_mix(
             t, [(1.0, looks * (n1 + n2))], looks * (n1 + n2), looks)
@@ -242,6 +248,8 @@ def shape_pfa(job, n_lead, n_lag, looks):
         # The 2D forms rank the Doppler words with the range words
         td = job.td if est in (EST_OS2D, EST_CMLD2D) else 0
         n = n_lead + n_lag + 2 * td
+        if n == 0:
+            return 0, None
         rank = int(os_rank(job.osk, n, job.tr, td))
         if est in (EST_OS, EST_OS2D):
             terms = [(alpha, looks) for alpha, _ in os_terms(n, rank)]
@@ -297,7 +305,10 @@ def row_entries(job, pfa, noise_mean=None):
         return entries
     for n_lead, n_lag in window_shapes(job):
         index, function = shape_pfa(job, n_lead, n_lag, 1)
-        entries[index] = TENTRY_MAX if function is None else to_entry(solve(function, pfa))
+        entry = TENTRY_MAX if function is None else to_entry(solve(function, pfa))
+        # GO and SO shapes that share an index with blanking on take the
+        # larger entry, so no shape exceeds the design rate
+        entries[index] = max(entry, entries.get(index, 0))
     return entries
 
 
@@ -311,6 +322,14 @@ def pooled_entries(job, pfa, noise_mean=None):
         for n in range(1, top + 1):
             entries[n] = to_entry(solve(
                 lambda t: pfa_censored(t, n, clip, looks), pfa))
+        entries[0] = TENTRY_MAX
+        return entries
+    if job.blanking and job.est == EST_CA:
+        # the looks' windows differ, so every pooled count can occur
+        top = looks * (2 * job.tr + 2 * job.td)
+        for n in range(1, top + 1):
+            entries[n] = to_entry(solve(
+                lambda t: pfa_mix(t, [(1.0, n)], n, looks), pfa))
         entries[0] = TENTRY_MAX
         return entries
     for n_lead, n_lag in window_shapes(job):
