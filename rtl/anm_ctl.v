@@ -3,8 +3,10 @@
 // We start the head job, check its configuration, copy its threshold rows into
 // decide's shadows and write the k' table, then stream the frame's read runs to
 // axi_rd: every cube row in fill order, then the 2W map rows read back for the
-// wrapped Doppler window. The job ends when every unit has drained. An AXI
-// error, an abort or the watchdog instead unwinds the job: commands stop, we
+// wrapped Doppler window. With blanking on, the cube rows only build the maps,
+// and once the column tests are done and every map row is acknowledged we read
+// all D+2W rows back for the scan. The job ends when every unit has drained. An
+// AXI error, an abort or the watchdog instead unwinds the job: commands stop, we
 // wait until nothing is outstanding, clear the units and report the cause.
 
 `include "anm_defs.vh"
@@ -69,7 +71,11 @@ module anm_ctl #(
     input wire int_idle,
     input wire rb_idle,
     input wire gth_idle,
-    input wire cm_idle
+    input wire cm_idle,
+
+    // Interference tests
+    input wire intf_done,
+    input wire intf_idle
 );
 
   localparam ADDR_W = `ANM_ADDR_W;
@@ -137,6 +143,12 @@ module anm_ctl #(
   wire cm_reads = (job_cm_mode == `ANM_CM_LEARN) || (job_cm_mode == `ANM_CM_DETECT) ||
       (job_cm_mode == `ANM_CM_ALONE);
   wire cm_writes = (job_cm_mode == `ANM_CM_INIT) || cm_reads;
+  wire [`ANM_IF_MODE_W-1:0] job_imode = job_cfg[`ANM_JOB_IF_MODE];
+  // Only the alignment of the mask base is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ADDR_W-1:0] job_mask_base = job_cfg[`ANM_JOB_IF_MASK];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire job_blank = (job_imode != `ANM_IF_OFF);
 
   wire [ADDR_W-1:0] cube_base[0:LOOKS-1];
   wire [ADDR_W-1:0] map_base[0:LOOKS-1];
@@ -204,18 +216,25 @@ module anm_ctl #(
   assign check[`ANM_CFGERR_CSHIFT] = cm_reads && ((job_cm_shift == {`ANM_CM_SHIFT_W{1'b0}}) ||
       (job_cm_shift > `ANM_CM_SHIFT_MAX));
   assign check[`ANM_CFGERR_CALIGN] = |look_cm_misaligned;
+  assign check[`ANM_CFGERR_IMODE] = (job_imode > `ANM_IF_CROSS);
+  assign check[`ANM_CFGERR_ICROSS] = (job_imode == `ANM_IF_CROSS) && (job_looks < 3'd2);
+  assign check[`ANM_CFGERR_IEST] = job_blank && ((job_est == `ANM_EST_WCA) ||
+      (job_pooled && (job_est != `ANM_EST_CA) && (job_est != `ANM_EST_CC)));
+  assign check[`ANM_CFGERR_IALIGN] = job_blank && (|job_mask_base[5:0]);
 
   // Frame geometry, registered at load
   wire [4:0] window_sum = {1'b0, job_td} + {3'd0, job_gd};
   wire [4:0] window_rows = (window_sum == 5'd0) ? 5'd1 : window_sum;
   wire [`ANM_BEATS_W-1:0] range_ext = {{(`ANM_BEATS_W - RANGE_W) {1'b0}}, job_range};
+  wire [FILL_W-1:0] window_fill = {{(FILL_W - 6) {1'b0}}, window_rows, 1'b0};
+  wire [FILL_W-1:0] doppler_fill = {{(FILL_W - ROW_W) {1'b0}}, job_doppler};
 
   reg [`ANM_CFGERR_W-1:0] cfg_err_reg;
   reg [1:0] last_look_reg;
   reg [RANGE_W-1:0] last_cell_reg;
   reg [ROW_W-1:0] last_row_reg;
   reg [ROW_W-1:0] start_row_reg;
-  reg [5:0] readback_last_reg;
+  reg [FILL_W-1:0] readback_last_reg;
   reg [`ANM_BEATS_W-1:0] row_beats_reg;
   reg [`ANM_BEATS_W-1:0] map_beats_reg;
   reg [LOOKS-1:0] packed_reg;
@@ -226,6 +245,7 @@ module anm_ctl #(
   reg [2:0] pregion_reg;
   reg [SPAN_W-1:0] kp_span_reg;
   reg [SPAN_W-1:0] kp_step_reg;
+  reg blank_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -242,7 +262,8 @@ module anm_ctl #(
       last_cell_reg <= job_range - 1'b1;
       last_row_reg <= job_doppler - 1'b1;
       start_row_reg <= job_doppler - {4'd0, window_rows};
-      readback_last_reg <= {window_rows, 1'b0} - 6'd1;
+      readback_last_reg <= (job_blank ? doppler_fill + window_fill : window_fill) -
+          {{(FILL_W - 1) {1'b0}}, 1'b1};
       row_beats_reg <= (range_ext << 4) + (range_ext << 3);
       map_beats_reg <= (range_ext + 7) >> 3;
       packed_reg <= look_packed;
@@ -254,6 +275,14 @@ module anm_ctl #(
       pregion_reg <= job_pregion;
       kp_span_reg <= os_span;
       kp_step_reg <= ({1'b0, job_osk} > os_span) ? os_span : {1'b0, job_osk};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blank_reg <= 1'b0;
+    end else if (state_reg == S_LOAD) begin
+      blank_reg <= job_blank;
     end
   end
 
@@ -480,9 +509,11 @@ module anm_ctl #(
   wire last_look = (gen_look_reg == last_look_reg);
   wire last_row = gen_row_last_reg;
   wire cube_fill_last = (gen_fill_reg == {1'b0, last_row_reg});
-  wire readback_fill_last = (gen_fill_reg == {4'd0, readback_last_reg});
+  wire readback_fill_last = (gen_fill_reg == readback_last_reg);
   wire look_row_done = gen_mapbk || look_packed_now || last_cell;
-  wire readback_ready = (ack_count_reg >= ack_need_reg);
+  // Pass 2 also waits for the column tests. intf_done stays high to the end
+  // of the job, so it gates every read-back run, not only the first.
+  wire readback_ready = (ack_count_reg >= ack_need_reg) && (intf_done || !blank_reg);
   wire [ACK_W-1:0] ack_need_step = ack_need_reg + {{(ACK_W - 3) {1'b0}}, looks_reg};
 
   // Map rows read back from row d of each look, 2 KB apart
@@ -571,14 +602,15 @@ module anm_ctl #(
   end
 
   // The read-back of fill index D+j waits for the map write acks of fill index j.
-  // With D = 1 there is one cube row, so the need is capped at L*D.
+  // With D = 1 there is one cube row, so the need is capped at L*D. Pass 2 of a
+  // blanking job waits for all L*D acks before its first run.
   always @(posedge clk) begin
     if (!rst_n) begin
       ack_count_reg <= {ACK_W{1'b0}};
       ack_need_reg  <= {ACK_W{1'b0}};
     end else if (state_reg == S_CHECK) begin
       ack_count_reg <= {ACK_W{1'b0}};
-      ack_need_reg  <= {{(ACK_W - 3) {1'b0}}, looks_reg};
+      ack_need_reg  <= blank_reg ? ack_total_reg : {{(ACK_W - 3) {1'b0}}, looks_reg};
     end else begin
       if (map_row_ack) begin
         ack_count_reg <= ack_count_reg + 1'b1;
@@ -632,7 +664,7 @@ module anm_ctl #(
   end
 
   // Sequencer
-  wire units_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle && cm_idle;
+  wire units_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle && cm_idle && intf_idle;
   wire frame_complete = (gen_phase_reg == P_DONE) && !cmd_valid_reg && scan_done && frame_done &&
       units_idle;
   wire copy_complete = !table_busy_reg && !kp_active_reg && !kp_wr_en_reg && init_done;

@@ -5,14 +5,15 @@
 // rounded once (shift, round half to even, clamp to 32 bits). Each word is
 // queued and offered to rowbuf and to the map writer at the same time. A
 // cell reserves its queue entry with its first beat, so the pipeline never
-// stalls and cube_ready comes from registers only.
+// stalls and cube_ready comes from registers only. In a blanking job rowbuf
+// reads the maps back instead, so words go to the map writer alone.
 
 `include "anm_defs.vh"
 
 module anm_integ (
     input  wire                     clk,
     input  wire                     rst_n,
-    // Only the mask and shift fields of the job word are used here
+    // Only the mask, shift and interference mode fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -64,10 +65,12 @@ module anm_integ (
     {(32 * LANES - `ANM_CHANNELS) {1'b0}}, job_cfg[`ANM_JOB_CHMASK]
   };
   wire [SHIFT_W-1:0] shift = job_cfg[`ANM_JOB_SHIFT];
+  wire blank = (job_cfg[`ANM_JOB_IF_MODE] != `ANM_IF_OFF);
 
   reg [SHIFT_W-1:0] shift_reg;
   reg [CELL_SUM_W-1:0] guard_mask_reg;
   reg [CELL_SUM_W-1:0] sticky_mask_reg;
+  reg blank_reg;
 
   wire [CELL_SUM_W-1:0] shift_unit = {{(CELL_SUM_W - 1) {1'b0}}, 1'b1} << shift;
 
@@ -76,10 +79,12 @@ module anm_integ (
       shift_reg       <= {SHIFT_W{1'b0}};
       guard_mask_reg  <= {CELL_SUM_W{1'b0}};
       sticky_mask_reg <= {CELL_SUM_W{1'b0}};
+      blank_reg       <= 1'b0;
     end else if (job_clear) begin
       shift_reg       <= shift;
       guard_mask_reg  <= shift_unit >> 1;
       sticky_mask_reg <= (shift_unit - 1'b1) >> 1;
+      blank_reg       <= blank;
     end
   end
 
@@ -340,7 +345,7 @@ module anm_integ (
   reg rb_taken_reg;
   reg mw_taken_reg;
 
-  wire rb_done = rb_taken_reg || (rb_valid && rb_ready);
+  wire rb_done = blank_reg || rb_taken_reg || (rb_valid && rb_ready);
   wire mw_done = mw_taken_reg || (mw_valid && mw_ready);
   assign retire = queue_out_valid && rb_done && mw_done;
 
@@ -375,7 +380,7 @@ module anm_integ (
     end
   end
 
-  assign rb_valid = queue_out_valid && !rb_taken_reg;
+  assign rb_valid = queue_out_valid && !rb_taken_reg && !blank_reg;
   assign mw_valid = queue_out_valid && !mw_taken_reg;
   assign word = queue_out_data[WORD_W-1:0];
   assign word_look = queue_out_data[WORD_W+:`ANM_LOOK_W];

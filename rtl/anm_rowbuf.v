@@ -3,11 +3,13 @@
 // Each of the slots is a one-port RAM holding one Doppler row, two cells of
 // all four looks a word. Fill index i is written into slot i mod SLOTS, from
 // integ words for the first D indices and from map read-back beats after
-// that, always by read-modify-write. Once fill index c+2W is complete the
-// scan of CUT row c steps its lead column once a cycle while det_room is
-// high, reading the CUT slot at the lead column and the other window slots
-// one column behind the range window. A step whose CUT lies in the map also
-// waits for cm_room, because it takes one clutter word per look.
+// that, always by read-modify-write. A blanking job takes every index from
+// read-back. Once fill index c+2W is complete the scan of CUT row c steps its
+// lead column once a cycle while det_room is high, reading the CUT slot at the
+// lead column and the other window slots one column behind the range window. A
+// step whose CUT lies in the map also waits for cm_room, because it takes one
+// clutter word per look. Every step looks up the blanking flags of its lead
+// column.
 
 `include "anm_defs.vh"
 
@@ -18,7 +20,7 @@ module anm_rowbuf #(
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
-    // Window, size and look fields of the job word only
+    // Window, size, look and interference mode fields of the job word only
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [           `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -41,6 +43,8 @@ module anm_rowbuf #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                             det_room,
     input  wire                             cm_room,
+    output wire [         `ANM_RANGE_W-1:0] bl_col,
+    input  wire [       `ANM_MAX_LOOKS-1:0] bl_flags,
     output wire                             cm_step,
     output wire                             sc_valid,
     output wire                             sc_first,
@@ -50,6 +54,7 @@ module anm_rowbuf #(
     output wire [           `ANM_COL_W-1:0] sc_lead_col,
     output wire                             sc_lead_valid,
     output wire [      `ANM_LOOK_BUS_W-1:0] sc_lead_data,
+    output wire [       `ANM_MAX_LOOKS-1:0] sc_lead_blank,
     output wire                             sc_col_valid,
     output wire [SLOTS*`ANM_LOOK_BUS_W-1:0] sc_col_data,
     output wire [                SLOTS-1:0] sc_arm_a_mask,
@@ -87,6 +92,7 @@ module anm_rowbuf #(
   wire [2:0] job_gr = job_cfg[`ANM_JOB_GR];
   wire [3:0] job_td = job_cfg[`ANM_JOB_TD];
   wire [1:0] job_gd = job_cfg[`ANM_JOB_GD];
+  wire job_blank = (job_cfg[`ANM_JOB_IF_MODE] != `ANM_IF_OFF);
 
   wire [HALF_W-1:0] job_sum_d = job_td + {2'b00, job_gd};
   wire [HALF_W-1:0] job_half = (job_sum_d == {HALF_W{1'b0}}) ? {{(HALF_W - 1) {1'b0}}, 1'b1} : job_sum_d;
@@ -108,9 +114,11 @@ module anm_rowbuf #(
   reg [FILL_W-1:0] fill_total_reg;
   reg [COL_W-1:0] last_step_reg;
   reg [COL_W:0] col_start_reg;
+  reg blank_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      blank_reg      <= 1'b0;
       last_look_reg  <= {`ANM_NLOOK_W{1'b0}};
       range_reg      <= {RANGE_W{1'b0}};
       last_row_reg   <= {DOPPLER_W{1'b0}};
@@ -119,10 +127,11 @@ module anm_rowbuf #(
       last_step_reg  <= {COL_W{1'b0}};
       col_start_reg  <= {(COL_W + 1) {1'b0}};
     end else if (job_clear) begin
+      blank_reg      <= job_blank;
       last_look_reg  <= job_looks - 1'b1;
       range_reg      <= job_range;
       last_row_reg   <= job_doppler - 1'b1;
-      cube_total_reg <= job_doppler_fill;
+      cube_total_reg <= job_blank ? {FILL_W{1'b0}} : job_doppler_fill;
       fill_total_reg <= job_doppler_fill + job_half_fill + job_half_fill;
       last_step_reg  <= {1'b0, job_range} + job_reach - 1'b1;
       col_start_reg  <= {{COL_W{1'b0}}, 1'b1} - {1'b0, job_reach};
@@ -351,7 +360,12 @@ module anm_rowbuf #(
   end
 
   assign scan_done = scan_done_reg;
-  assign cm_step   = step_fire && cut_in_map;
+  assign cm_step = step_fire && cut_in_map;
+
+  // Flag lookup. The flags of a step's lead column come back while the step
+  // is in stage 1. The lead column stays below R+Tr+Gr, which fits the range
+  // width.
+  assign bl_col = lead_col_reg[RANGE_W-1:0];
 
   // Slot state updates. A row releases the slot of its first window index,
   // and the last row releases every slot, read-back slots included.
@@ -495,6 +509,7 @@ module anm_rowbuf #(
   reg [COL_W-1:0] sc_lead_col_reg;
   reg sc_lead_valid_reg;
   reg [CELL_W-1:0] sc_lead_data_reg;
+  reg [`ANM_MAX_LOOKS-1:0] sc_lead_blank_reg;
   reg sc_col_valid_reg;
   reg [SLOTS*CELL_W-1:0] sc_col_data_reg;
   reg [SLOTS-1:0] sc_arm_a_reg;
@@ -531,6 +546,7 @@ module anm_rowbuf #(
       sc_arm_b_reg      <= s1_arm_b_reg;
       sc_prev_reg       <= s1_prev_reg;
       sc_next_reg       <= s1_next_reg;
+      sc_lead_blank_reg <= (lead_show && blank_reg) ? bl_flags : {`ANM_MAX_LOOKS{1'b0}};
       if (!lead_show) begin
         sc_lead_data_reg <= {CELL_W{1'b0}};
       end else if (s1_lead_odd_reg) begin
@@ -575,6 +591,7 @@ module anm_rowbuf #(
   assign sc_lead_col = sc_lead_col_reg;
   assign sc_lead_valid = sc_lead_valid_reg;
   assign sc_lead_data = sc_lead_data_reg;
+  assign sc_lead_blank = sc_lead_blank_reg;
   assign sc_col_valid = sc_col_valid_reg;
   assign sc_col_data = sc_col_data_reg;
   assign sc_arm_a_mask = sc_arm_a_reg;

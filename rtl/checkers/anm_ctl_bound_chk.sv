@@ -31,7 +31,9 @@ module anm_ctl_bound_chk #(
     input logic                  int_idle,
     input logic                  rb_idle,
     input logic                  gth_idle,
-    input logic                  cm_idle
+    input logic                  cm_idle,
+    input logic                  intf_done,
+    input logic                  intf_idle
 );
 
   // The proof adds the peer's drain latency to the sequencer's own share
@@ -50,7 +52,7 @@ module anm_ctl_bound_chk #(
   logic [2:0] unwind_age;
 
   wire stop_event = job_open && (abort_req || rd_err_valid || wr_err_valid);
-  wire all_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle && cm_idle;
+  wire all_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle && cm_idle && intf_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -133,12 +135,12 @@ module anm_ctl_bound_chk #(
 
   // Every config check, recomputed from the job word with the limits of the
   // register map. Bit b is check b of CFG_ERR.
-  function automatic logic [14:0] config_checks(input logic [`ANM_JOB_W-1:0] cfg);
-    int looks, range_cells, doppler, tr, gr, td, gd, est, fuse_k, osk, cap, cmode, cshift;
+  function automatic logic [18:0] config_checks(input logic [`ANM_JOB_W-1:0] cfg);
+    int looks, range_cells, doppler, tr, gr, td, gd, est, fuse_k, osk, cap, cmode, cshift, imode;
     bit pooled, cm_reads, cm_writes;
     logic [39:0] base;
     logic [31:0] stride;
-    logic [14:0] bad;
+    logic [18:0] bad;
     looks = int'(cfg[`ANM_JOB_LOOKS]);
     range_cells = int'(cfg[`ANM_JOB_RANGE]);
     doppler = int'(cfg[`ANM_JOB_DOPPLER]);
@@ -190,10 +192,16 @@ module anm_ctl_bound_chk #(
     end
     bad[12] = (cmode > 4);
     bad[13] = cm_reads && ((cshift == 0) || (cshift > 8));
+    imode = int'(cfg[`ANM_JOB_IF_MODE]);
+    base = cfg[`ANM_JOB_IF_MASK];
+    bad[15] = (imode == 3);
+    bad[16] = (imode == 2) && (looks < 2);
+    bad[17] = (imode != 0) && ((est == 3) || (pooled && (est != 0) && (est != 4)));
+    bad[18] = (imode != 0) && (base[5:0] != 0);
     return bad;
   endfunction
 
-  wire [14:0] checks_expected = config_checks(job_cfg);
+  wire [18:0] checks_expected = config_checks(job_cfg);
 
   // Watchdog
   a_watchdog_unwind :
@@ -268,10 +276,14 @@ module anm_ctl_bound_chk #(
 
   // DONE bound. The proof bounds a job that nothing stops by
   //   4 + Tcopy + (C+1)(Ncube + 2WL) + (A+1) L min(2W, D) + E + 3
-  // cycles, where C, A and E are the longest command wait, the longest gap
-  // between map row acks while one is owed, and the frame drain after the
-  // last read-back command. Here we measure C, A and E in the run and check
-  // the same bound at every DONE end.
+  // cycles, and a blanking job by
+  //   4 + Tcopy + (C+1)(Ncube + (D+2W)L) + (A+1) L D + Ttest + E + 3
+  // with Ttest = LR + 26, where C, A and E are the longest command wait, the
+  // longest gap between map row acks while one is owed, and the frame drain
+  // after the last read-back command. Here we measure C, A and E in the run
+  // and check the same bound at every DONE end. The proof assumes that the
+  // column tests end within Ttest of the last map row ack of pass 1, and we
+  // check that too.
   localparam int KP_ENTRIES = 2 * `ANM_MAX_TR + 2 * `ANM_MAX_TD + 1;
 
   logic [31:0] age;
@@ -288,6 +300,11 @@ module anm_ctl_bound_chk #(
   wire [2:0] job_looks = job_cfg[`ANM_JOB_LOOKS];
   wire [4:0] half_sum = {1'b0, job_cfg[`ANM_JOB_TD]} + {3'd0, job_cfg[`ANM_JOB_GD]};
   wire [31:0] window_rows = (half_sum == 5'd0) ? 32'd1 : 32'(half_sum);
+  wire blank_job = (job_cfg[`ANM_JOB_IF_MODE] != `ANM_IF_OFF);
+  wire [31:0] pass1_rows = 32'(job_looks) * 32'(job_cfg[`ANM_JOB_DOPPLER]);
+  wire [31:0] test_time = 32'(job_looks) * 32'(job_cfg[`ANM_JOB_RANGE]) + 32'd26;
+  wire [31:0] readback_rows = blank_job ? 32'(job_cfg[`ANM_JOB_DOPPLER]) + 2 * window_rows :
+      2 * window_rows;
   wire last_look_readback = cmd_fire && cmd_mapbk &&
       ({1'b0, rd0_cmd_tag[`ANM_RTAG_LOOK]} == job_looks - 3'd1);
 
@@ -334,6 +351,8 @@ module anm_ctl_bound_chk #(
     logic [31:0] copy;
     logic [31:0] row_commands;
     logic [31:0] ack_rows;
+    logic [31:0] readback_runs;
+    logic [31:0] tests;
     looks = 32'(cfg[`ANM_JOB_LOOKS]);
     range_cells = 32'(cfg[`ANM_JOB_RANGE]);
     doppler = 32'(cfg[`ANM_JOB_DOPPLER]);
@@ -347,8 +366,15 @@ module anm_ctl_bound_chk #(
       end
     end
     ack_rows = (2 * rows < doppler) ? 2 * rows : doppler;
-    done_bound = 32'd4 + copy + (wait_max + 1) * (row_commands * doppler + 2 * rows * looks) +
-        (gap_max + 1) * looks * ack_rows + drain + 32'd3;
+    readback_runs = 2 * rows * looks;
+    tests = '0;
+    if (cfg[`ANM_JOB_IF_MODE] != `ANM_IF_OFF) begin
+      ack_rows = doppler;
+      readback_runs = (doppler + 2 * rows) * looks;
+      tests = looks * range_cells + 32'd26;
+    end
+    done_bound = 32'd4 + copy + (wait_max + 1) * (row_commands * doppler + readback_runs) +
+        (gap_max + 1) * looks * ack_rows + tests + drain + 32'd3;
   endfunction
 
   wire done_end = job_end && end_status == `ANM_RES_DONE;
@@ -359,8 +385,35 @@ module anm_ctl_bound_chk #(
   else $error("map row ack with no map row owed");
 
   a_done_readbacks :
-  assert property (@(posedge clk) disable iff (!rst_n) done_end |-> readbacks == 2 * window_rows)
-  else $error("DONE job ended with the read-back short");
+  assert property (@(posedge clk) disable iff (!rst_n) done_end |-> readbacks == readback_rows)
+  else $error("DONE job ended with %0d of %0d read-back rows", $sampled(readbacks),
+              $sampled(readback_rows));
+
+  // Column tests of a blanking job, until the job starts to unwind
+  logic [31:0] acks_seen;
+  logic [31:0] last_ack_age;
+  logic unwound;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      acks_seen <= '0;
+      last_ack_age <= '0;
+      unwound <= 1'b0;
+    end else begin
+      if (map_row_ack) begin
+        acks_seen <= acks_seen + 1'b1;
+        last_ack_age <= age;
+      end
+      if (unwind) unwound <= 1'b1;
+    end
+  end
+
+  a_test_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_open && blank_job && !unwind && !unwound && acks_seen == pass1_rows && !intf_done |->
+        age < last_ack_age + test_time)
+  else $error("column tests still running %0d cycles after the last map row ack of pass 1",
+              $sampled(age - last_ack_age));
 
   a_done_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -438,5 +491,7 @@ bind anm_ctl anm_ctl_bound_chk #(
     .int_idle       (int_idle),
     .rb_idle        (rb_idle),
     .gth_idle       (gth_idle),
-    .cm_idle        (cm_idle)
+    .cm_idle        (cm_idle),
+    .intf_done      (intf_done),
+    .intf_idle      (intf_idle)
 );

@@ -6,7 +6,7 @@ module anm_ctl_chk (
     input logic                      clk,
     input logic                      rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the estimator, window and rank fields are checked
+    // Only the estimator, window, rank, size and interference fields are checked
     input logic [    `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                      job_pending,
@@ -33,6 +33,8 @@ module anm_ctl_chk (
     input logic                      rd_idle,
     input logic                      wr_idle,
     input logic                      cm_idle,
+    input logic                      map_row_ack,
+    input logic                      intf_done,
     input logic [`ANM_DOPPLER_W-1:0] gen_row_reg,
     input logic [`ANM_DOPPLER_W-1:0] last_row_reg,
     input logic                      gen_row_last_reg
@@ -158,6 +160,44 @@ module anm_ctl_chk (
       job_run |-> gen_row_last_reg == (gen_row_reg == last_row_reg))
   else $error("last-row flag does not match the command row");
 
+  // Pass 2 of a blanking job reads the maps back only once the column tests
+  // are done and every map row of pass 1 is acknowledged
+  logic blank_job_reg;
+  logic intf_done_seen;
+  int pass1_acks;
+
+  wire cmd_mapbk = rd0_cmd_tag[`ANM_RTAG_SINK] == `ANM_SINK_MAPBK;
+  wire [31:0] pass1_rows = 32'(job_cfg[`ANM_JOB_LOOKS]) * 32'(job_cfg[`ANM_JOB_DOPPLER]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      blank_job_reg <= 1'b0;
+      intf_done_seen <= 1'b0;
+      pass1_acks <= 0;
+    end else begin
+      if (job_clear && !job_end) begin
+        blank_job_reg <= (job_cfg[`ANM_JOB_IF_MODE] != `ANM_IF_OFF);
+      end
+      // The previous job's level may still be high before the job's clear
+      if (job_run && intf_done) begin
+        intf_done_seen <= 1'b1;
+      end
+      if (map_row_ack) begin
+        pass1_acks <= pass1_acks + 1;
+      end
+    end
+  end
+
+  a_pass2_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd0_cmd_valid && cmd_mapbk && blank_job_reg |->
+        intf_done_seen && 32'(pass1_acks) >= pass1_rows)
+  else $error("pass-2 read-back before the column tests or the last map row ack of pass 1");
+
+  a_intf_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n) job_run && intf_done_seen |-> intf_done)
+  else $error("intf_done fell within a job");
+
   // Table port
   a_table_owned :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_rd_en |-> table_busy)
@@ -250,6 +290,8 @@ bind anm_ctl anm_ctl_chk u_ctl_chk (
     .rd_idle         (rd_idle),
     .wr_idle         (wr_idle),
     .cm_idle         (cm_idle),
+    .map_row_ack     (map_row_ack),
+    .intf_done       (intf_done),
     .gen_row_reg     (gen_row_reg),
     .last_row_reg    (last_row_reg),
     .gen_row_last_reg(gen_row_last_reg)

@@ -5,6 +5,10 @@
 module anm_integ_chk (
     input logic                     clk,
     input logic                     rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the interference mode is checked
+    input logic [   `ANM_JOB_W-1:0] job_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                     job_clear,
     input logic                     unwind,
     input logic                     cube_valid,
@@ -86,6 +90,27 @@ module anm_integ_chk (
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !rb_valid && !mw_valid)
   else $error("integ idle with a word pending");
+
+  // Blanking job: rowbuf reads the maps back, so the words go to the map
+  // writer alone and retire as soon as it takes them
+  logic blank_job_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blank_job_reg <= 1'b0;
+    end else if (job_clear) begin
+      blank_job_reg <= (job_cfg[`ANM_JOB_IF_MODE] != `ANM_IF_OFF);
+    end
+  end
+
+  a_blank_no_rb :
+  assert property (@(posedge clk) disable iff (!rst_n) blank_job_reg |-> !rb_valid)
+  else $error("integ offered a word to rowbuf in a blanking job");
+
+  a_blank_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blank_job_reg && mw_valid && mw_ready |-> retire)
+  else $error("integ word of a blanking job waited after the map writer took it");
 
   // Saturation count
   a_sat_step :

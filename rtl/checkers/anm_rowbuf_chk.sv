@@ -9,7 +9,7 @@ module anm_rowbuf_chk #(
     input logic                      clk,
     input logic                      rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the size and range window fields are checked
+    // Only the size, range window and interference mode fields are checked
     input logic [    `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                      job_clear,
@@ -34,6 +34,10 @@ module anm_rowbuf_chk #(
     input logic [         SLOTS-1:0] sc_prev_mask,
     input logic [         SLOTS-1:0] sc_next_mask,
     input logic [    `ANM_COL_W-1:0] sc_lead_col,
+    input logic                      sc_lead_valid,
+    input logic [`ANM_MAX_LOOKS-1:0] sc_lead_blank,
+    input logic [  `ANM_RANGE_W-1:0] bl_col,
+    input logic [`ANM_MAX_LOOKS-1:0] bl_flags,
     input logic                      scan_done,
     input logic                      slots_free,
     input logic                      idle,
@@ -303,6 +307,39 @@ module anm_rowbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       clear_age_reg == 2'd2 |-> cell_out == $past(cm_step, 2))
   else $error("rowbuf cell on the scan outputs without its clutter step");
+
+  // Blanking. A blanking job reads every fill index back and takes no
+  // integ word. A step's lead flags are those that intf returned for its
+  // lead column, and none outside the map or in a job without blanking.
+  logic blank_job_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blank_job_reg <= 1'b0;
+    end else if (job_clear) begin
+      blank_job_reg <= (job_cfg[`ANM_JOB_IF_MODE] != `ANM_IF_OFF);
+    end
+  end
+
+  a_blank_no_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) blank_job_reg |-> !fill_ready)
+  else $error("rowbuf ready for an integ word in a blanking job");
+
+  a_blank_outside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_valid && !sc_lead_valid |-> sc_lead_blank == '0)
+  else $error("rowbuf lead flags %h for a lead column outside the map", $sampled(sc_lead_blank));
+
+  a_blank_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_valid && !blank_job_reg |-> sc_lead_blank == '0)
+  else $error("rowbuf lead flags %h in a job without blanking", $sampled(sc_lead_blank));
+
+  a_blank_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      clear_age_reg == 2'd2 && sc_valid && sc_lead_valid && blank_job_reg |->
+        sc_lead_blank == $past(bl_flags) && sc_lead_col == `ANM_COL_W'($past(bl_col, 2)))
+  else $error("rowbuf lead flags not those of the lead column's lookup");
 
   // Masks stay put within a row
   logic [4*SLOTS-1:0] masks_reg;

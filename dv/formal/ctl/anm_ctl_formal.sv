@@ -27,7 +27,8 @@ module anm_ctl_formal #(
     input logic                     map_row_ack_in,
     input logic                     scan_done_in,
     input logic                     frame_done_in,
-    input logic [              5:0] idle_in,
+    input logic                     intf_done_in,
+    input logic [              6:0] idle_in,
     input logic [`ANM_TENTRY_W-1:0] table_data_in,
 
     // Job fields, sampled at job_start
@@ -48,7 +49,9 @@ module anm_ctl_formal #(
     input logic [ 2:0] cm_mode_in,
     input logic [ 3:0] cm_shift_in,
     input logic [ 3:0] cm_in_misaligned_in,
-    input logic [ 3:0] cm_out_misaligned_in
+    input logic [ 3:0] cm_out_misaligned_in,
+    input logic [ 1:0] imode_in,
+    input logic        mask_misaligned_in
 );
 
   localparam int LOOKS = `ANM_MAX_LOOKS;
@@ -64,6 +67,9 @@ module anm_ctl_formal #(
   localparam int CMD_WAIT = 2;
   localparam int ACK_WAIT = 4;
   localparam int DONE_WAIT = 4;
+  // The column tests end within T_TEST = L*R + TEST_SLACK cycles of the last
+  // pass-1 word, which comes before the last map row ack
+  localparam int TEST_SLACK = 26;
 
   // Bounds under proof. After an abort or bus error the job ends within
   // DRAIN cycles, where a stop in the load cycle is the slowest by one. With
@@ -100,6 +106,8 @@ module anm_ctl_formal #(
   logic [3:0] cm_shift_reg;
   logic [3:0] cm_in_misaligned_reg;
   logic [3:0] cm_out_misaligned_reg;
+  logic [1:0] imode_reg;
+  logic mask_misaligned_reg;
 
   wire job_start;
 
@@ -123,6 +131,8 @@ module anm_ctl_formal #(
       cm_shift_reg   <= cm_shift_in;
       cm_in_misaligned_reg  <= cm_in_misaligned_in;
       cm_out_misaligned_reg <= cm_out_misaligned_in;
+      imode_reg      <= imode_in;
+      mask_misaligned_reg <= mask_misaligned_in;
     end
   end
 
@@ -130,6 +140,7 @@ module anm_ctl_formal #(
   // the range stride of each look is chosen: packed (768), one run per cell
   // (1024) or too short (32). The misaligned flag sets bit 0 of the record base.
   // A clutter base is 32 (aligned) or 48 (misaligned by its highest checked bit).
+  // The mask base is 64 (aligned) or 96 (misaligned by its highest checked bit).
   function automatic logic [31:0] range_stride(input logic [1:0] choice);
     case (choice)
       2'd0:    range_stride = 32'd768;
@@ -163,6 +174,8 @@ module anm_ctl_formal #(
     end
     job_cfg[`ANM_JOB_CM_MODE] = cm_mode_reg;
     job_cfg[`ANM_JOB_CM_SHIFT] = cm_shift_reg;
+    job_cfg[`ANM_JOB_IF_MODE] = imode_reg;
+    job_cfg[`ANM_JOB_IF_MASK] = {33'd0, 1'b1, mask_misaligned_reg, 5'd0};
   end
 
   // Design
@@ -238,7 +251,9 @@ module anm_ctl_formal #(
       .int_idle       (idle_in[2]),
       .rb_idle        (idle_in[3]),
       .gth_idle       (idle_in[4]),
-      .cm_idle        (idle_in[5])
+      .cm_idle        (idle_in[5]),
+      .intf_done      (intf_done_in),
+      .intf_idle      (idle_in[6])
   );
 
   // Job bookkeeping. A job is open from the cycle after job_start up to and
@@ -368,11 +383,16 @@ module anm_ctl_formal #(
   //   owed ack comes within ACK_WAIT cycles.
   //   Within DONE_WAIT cycles of the last read-back command, scan_done,
   //   frame_done and every idle are high and stay high.
+  //   In a blanking job intf_done is high T_TEST cycles after the last of
+  //   the L*D map row acks of pass 1 at the latest.
   logic [3:0] cmd_wait_reg;
   logic [6:0] acks_owed_reg;
   logic [3:0] ack_wait_reg;
-  logic [2:0] readback_rows_reg;
+  logic [5:0] readback_rows_reg;
   logic [3:0] done_wait_reg;
+  logic [6:0] acks_seen_reg;
+  logic [8:0] test_wait_reg;
+  logic intf_done_seen_reg;
 
   wire cmd_fire = rd0_cmd_valid && cmd_ready_in;
   wire cmd_mapbk = (rd0_cmd_tag[`ANM_RTAG_SINK] == `ANM_SINK_MAPBK);
@@ -382,7 +402,17 @@ module anm_ctl_formal #(
   wire last_look_readback = cmd_fire && cmd_mapbk && ({1'b0, cmd_look} == looks_reg - 3'd1);
   wire [4:0] half_sum = {1'b0, td_reg} + {3'd0, gd_reg};
   wire [4:0] window_rows = (half_sum == 5'd0) ? 5'd1 : half_sum;
-  wire commands_done = ({2'd0, readback_rows_reg} == {window_rows[3:0], 1'b0});
+  wire blank_job = (imode_reg != 2'd0);
+  wire [5:0] readback_total = blank_job ? 6'(doppler_reg) + {window_rows, 1'b0} :
+      {window_rows, 1'b0};
+  wire commands_done = (readback_rows_reg == readback_total);
+
+  // Pass 1 rows and the test time, exact for the sizes where the progress
+  // rules apply (R at most 16, D at most 17)
+  wire [6:0] pass1_rows = 7'({2'd0, looks_reg} * doppler_reg[4:0]);
+  wire [9:0] test_time = 10'({2'd0, looks_reg} * range_reg[4:0]) + 10'(TEST_SLACK);
+  wire acks_saturated = (acks_seen_reg == 7'h7F);
+  wire pass1_acked = blank_job && (acks_seen_reg == pass1_rows);
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_start) begin
@@ -391,6 +421,9 @@ module anm_ctl_formal #(
       ack_wait_reg <= '0;
       readback_rows_reg <= '0;
       done_wait_reg <= '0;
+      acks_seen_reg <= '0;
+      test_wait_reg <= '0;
+      intf_done_seen_reg <= 1'b0;
     end else begin
       cmd_wait_reg  <= (rd0_cmd_valid && !cmd_ready_in) ? cmd_wait_reg + 1'b1 : '0;
 
@@ -403,6 +436,23 @@ module anm_ctl_formal #(
       if (commands_done && done_wait_reg != 4'hF) begin
         done_wait_reg <= done_wait_reg + 1'b1;
       end
+
+      if (map_row_ack_in && !acks_saturated) begin
+        acks_seen_reg <= acks_seen_reg + 1'b1;
+      end
+      if (pass1_acked && test_wait_reg != 9'h1FF) begin
+        test_wait_reg <= test_wait_reg + 1'b1;
+      end
+      if (job_open_reg && intf_done_in) begin
+        intf_done_seen_reg <= 1'b1;
+      end
+    end
+  end
+
+  // intf_done is a level: once high in a job it stays high to the job end
+  always_comb begin
+    if (job_open_reg && intf_done_seen_reg) begin
+      assume (intf_done_in);
     end
   end
 
@@ -420,6 +470,9 @@ module anm_ctl_formal #(
         end
         if (commands_done && done_wait_reg >= 4'(DONE_WAIT)) begin
           assume (scan_done_in && frame_done_in && all_idle);
+        end
+        if (pass1_acked && {1'b0, test_wait_reg} + 10'd1 >= test_time) begin
+          assume (intf_done_in);
         end
       end
     end
@@ -456,17 +509,24 @@ module anm_ctl_formal #(
   wire [7:0] rank_span = {1'b0, tr_reg, 1'b0} + (two_d_job ? {3'd0, td_reg, 1'b0} : 8'd0);
   wire osk_bad = rank_job && (osk_reg == '0 || {1'b0, osk_reg} > rank_span);
 
+  // Blanking: mode 3, Cross with one look, WCA or a pooled rank or GO/SO
+  // estimator, and a misaligned mask base
+  wire blank_bad = (imode_reg == 2'd3) || (imode_reg == 2'd2 && looks_reg < 3'd2) ||
+      (blank_job && (est_reg == 4'd3 || (pooled_reg && est_reg != 4'd0 && est_reg != 4'd4))) ||
+      (blank_job && mask_misaligned_reg);
+
   wire job_bad = (looks_reg == 3'd0) || (looks_reg > 3'(LOOKS)) || (range_reg == '0) ||
       (range_reg > 10'(MAX_RANGE)) || (doppler_reg == '0) || (doppler_reg > 9'(MAX_DOPPLER)) ||
       (cap_reg == '0) || (cap_reg > 13'(`ANM_MAX_CAP)) || (est_reg > 4'd8) || short_stride ||
-      misaligned_reg || cm_bad || osk_bad;
+      misaligned_reg || cm_bad || osk_bad || blank_bad;
 
   wire config_end = job_end && (end_status == `ANM_RES_CONFIG);
 
   // Bound of a job that nothing stops, from the job fields and the latencies
   // above: the start, the longer of the table copy and the k' table, every
-  // read command, the map row acks that the read-back waits for, and the
-  // frame drain. Narrow widths keep the sums cheap for the solver.
+  // read command, the map row acks that the read-back waits for, the column
+  // tests of a blanking job and the frame drain. Narrow widths keep the sums
+  // cheap for the solver.
   localparam int BOUND_W = 12;
 
   // Narrow product, to keep the multipliers small for the solver. Every
@@ -494,11 +554,13 @@ module anm_ctl_formal #(
       end
     end
     commands = times(row_commands[4:0], doppler_reg[4:0]) +
-        times({window_rows[3:0], 1'b0}, {2'd0, looks_reg});
+        times(readback_total[4:0], {2'd0, looks_reg});
     ack_rows = (BOUND_W'({window_rows, 1'b0}) < BOUND_W'(doppler_reg)) ?
         BOUND_W'({window_rows, 1'b0}) : BOUND_W'(doppler_reg);
+    if (blank_job) ack_rows = BOUND_W'(doppler_reg);
     done_bound = BOUND_W'(4) + copy_cycles + BOUND_W'(CMD_WAIT + 1) * commands +
-        BOUND_W'(ACK_WAIT + 1) * times({2'd0, looks_reg}, ack_rows[4:0]) + BOUND_W'(DONE_WAIT + 3);
+        BOUND_W'(ACK_WAIT + 1) * times({2'd0, looks_reg}, ack_rows[4:0]) +
+        (blank_job ? BOUND_W'(test_time) : '0) + BOUND_W'(DONE_WAIT + 3);
   end
 
   wire budget_late = !budget_set_reg || budget_reg >= 32'(done_bound);
@@ -550,6 +612,12 @@ module anm_ctl_formal #(
       p_config_no_run : assert (!config_end || (!run_seen_reg && !job_run));
       p_bad_job_no_run : assert (!job_open_reg || !job_bad || !job_run);
       p_cmd_in_run : assert (!rd0_cmd_valid || job_run);
+
+      // 7. A read-back of a blanking job comes after the column tests and
+      // every map row ack of pass 1
+      p_pass2_gate :
+      assert (!(rd0_cmd_valid && cmd_mapbk && blank_job) ||
+              (intf_done_seen_reg && acks_seen_reg >= pass1_rows));
     end
   end
 
@@ -633,6 +701,16 @@ module anm_ctl_formal #(
       assert (state != S_END || !status_config ||
               (job_age_reg == 3'd3 && !command_seen_reg && !run_seen_reg));
       h_end_clean : assert (state != S_END || u_ctl.status_reg != `ANM_RES_DONE || cfg_clean);
+
+      // Blanking
+      h_blank_reg : assert (!job_open_reg || state == S_LOAD || u_ctl.blank_reg == blank_job);
+      h_blank_need :
+      assert (!(state == S_COPY || state == S_RUN) || !blank_job ||
+              (u_ctl.ack_need_reg == u_ctl.ack_total_reg &&
+               u_ctl.ack_total_reg == 11'(pass1_rows)));
+      h_blank_acks :
+      assert (!(state == S_COPY || state == S_RUN) || acks_saturated ||
+              u_ctl.ack_count_reg <= 11'(acks_seen_reg));
     end
   end
 
@@ -737,7 +815,8 @@ module anm_ctl_formal #(
   // bound the cycles still to come by a ranking that drops by at least one
   // every cycle: (C+1) per read command not yet issued plus what is left of
   // the one waiting, (A+1) per map row ack the read-back still needs less
-  // the ack wait so far, and the frame drain.
+  // the ack wait so far, what is left of the column tests before pass 2 of
+  // a blanking job, and the frame drain.
   localparam [1:0] P_CUBE = 2'd0;
   localparam [1:0] P_MAPBK = 2'd1;
   localparam [1:0] P_DONE = 2'd2;
@@ -749,7 +828,7 @@ module anm_ctl_formal #(
   wire [BOUND_W-1:0] table_entries = BOUND_W'(TROW_ENTRIES) +
       (pooled_reg ? BOUND_W'(POOL_ENTRIES) : '0);
   wire [BOUND_W-1:0] look_count = BOUND_W'(looks_reg);
-  wire [BOUND_W-1:0] readback_rows = BOUND_W'({window_rows, 1'b0});
+  wire [BOUND_W-1:0] readback_rows = BOUND_W'(readback_total);
   wire [BOUND_W-1:0] ack_goal = times(look_count[4:0], ack_rows[4:0]);
   wire [BOUND_W-1:0] ack_count = BOUND_W'(u_ctl.ack_count_reg);
   wire [BOUND_W-1:0] acks_owed = BOUND_W'(acks_owed_reg);
@@ -795,9 +874,11 @@ module anm_ctl_formal #(
   wire pending_row_end = rd0_cmd_valid && cmd_cube && cmd_row_end;
   wire pending_last_readback = rd0_cmd_valid && cmd_mapbk && ({1'b0, cmd_look} == looks_reg - 3'd1);
   wire [BOUND_W-1:0] acks_missing = (ack_goal > ack_count) ? ack_goal - ack_count : '0;
+  wire pass2_started = blank_job && (issued > cube_total);
 
   logic [BOUND_W-1:0] command_rank;
   logic [BOUND_W-1:0] ack_rank;
+  logic [BOUND_W-1:0] test_rank;
   logic [BOUND_W-1:0] drain_rank;
 
   always_comb begin
@@ -809,6 +890,11 @@ module anm_ctl_formal #(
       ack_rank = BOUND_W'(ACK_WAIT + 1) * acks_missing;
       if (acks_owed == '0) ack_rank += BOUND_W'(1);
       else ack_rank -= BOUND_W'(ack_wait_reg);
+    end
+    test_rank = '0;
+    if (blank_job && !pass2_started) begin
+      test_rank = pass1_acked ? BOUND_W'(test_time) - BOUND_W'(1) - BOUND_W'(test_wait_reg) :
+          BOUND_W'(test_time);
     end
     drain_rank = BOUND_W'(DONE_WAIT + 1);
     if (commands_done) begin
@@ -832,6 +918,7 @@ module anm_ctl_formal #(
             assert (u_ctl.last_row_reg == doppler_reg - 9'd1);
             assert (BOUND_W'(u_ctl.readback_last_reg) == readback_rows - 1'b1);
             assert (looks_reg == '0 || BOUND_W'(u_ctl.ack_total_reg) == row_total);
+            assert (u_ctl.blank_reg == blank_job);
           end
           assert (age != '0);
           assert (!budget_set_reg || age > 16'(done_bound) ||
@@ -847,7 +934,8 @@ module anm_ctl_formal #(
               assert (gen_phase == P_CUBE && gen_look == '0 && gen_fill == '0 && gen_cell == '0);
               assert (u_ctl.ack_count_reg == '0 && acks_owed_reg == '0 && !rd0_cmd_valid);
               assert (readback_rows_reg == '0 && done_wait_reg == '0 && cmd_wait_reg == '0);
-              assert (BOUND_W'(u_ctl.ack_need_reg) == look_count);
+              assert (BOUND_W'(u_ctl.ack_need_reg) == (blank_job ? row_total : look_count));
+              assert (acks_seen_reg == '0 && test_wait_reg == '0);
               assert (!u_ctl.kp_active_reg || (u_ctl.kp_n_reg <= 7'(KP_ENTRIES - 1) &&
                       age == BOUND_W'(3) + BOUND_W'(u_ctl.kp_n_reg)));
               assert (u_ctl.kp_active_reg || !u_ctl.kp_wr_en_reg ||
@@ -881,10 +969,18 @@ module anm_ctl_formal #(
               assert (gen_phase != P_MAPBK || (gen_fill < readback_rows && gen_cell == '0));
               assert (gen_phase != P_DONE || (gen_look == '0 && gen_cell == '0));
               assert (gen_phase == P_DONE || u_ctl.ack_need_reg <= 11'(ack_goal));
-              assert (gen_phase != P_CUBE || BOUND_W'(u_ctl.ack_need_reg) == look_count);
-              assert (gen_phase != P_MAPBK || BOUND_W'(u_ctl.ack_need_reg) ==
+              assert (!blank_job || BOUND_W'(u_ctl.ack_need_reg) == row_total);
+              assert (blank_job || gen_phase != P_CUBE ||
+                      BOUND_W'(u_ctl.ack_need_reg) == look_count);
+              assert (blank_job || gen_phase != P_MAPBK || BOUND_W'(u_ctl.ack_need_reg) ==
                       times(look_count[4:0], (gen_fill + 1'b1 < BOUND_W'(doppler_reg)) ?
                                                       gen_fill[4:0] + 5'd1 : doppler_reg[4:0]));
+              // Column tests
+              assert (BOUND_W'(acks_seen_reg) == ack_count);
+              assert (pass1_acked || test_wait_reg == '0);
+              assert (!blank_job || pass2_started || !pass1_acked ||
+                      {1'b0, test_wait_reg} + 10'd1 <= test_time);
+              assert (!pass2_started || (intf_done_seen_reg && pass1_acked));
               assert (issued <= commands && (issued != '0 || !rd0_cmd_valid));
               assert (acks_owed + ack_count == rows_issued - BOUND_W'(pending_row_end));
               assert (acks_owed_reg < 7'd64 && ack_wait_reg <= 4'(ACK_WAIT));
@@ -903,7 +999,7 @@ module anm_ctl_formal #(
                        (gen_phase == P_MAPBK) ? gen_fill - BOUND_W'(pending_last_readback) :
                        readback_rows - BOUND_W'(pending_last_readback)));
               assert (commands_done || done_wait_reg == '0);
-              assert (age + command_rank + ack_rank + drain_rank <= done_bound);
+              assert (age + command_rank + ack_rank + test_rank + drain_rank <= done_bound);
             end
           end
         end
@@ -923,6 +1019,22 @@ module anm_ctl_formal #(
   wire reach_bus = job_end && end_status == `ANM_RES_BUS && command_seen_reg;
   wire reach_cm_config = reach_config && cfg_err[`ANM_CFGERR_CSHIFT] && cfg_err[`ANM_CFGERR_CALIGN];
   wire reach_two_d = reach_done && two_d_job && ({1'b0, osk_reg} > {1'b0, tr_reg, 1'b0});
+  wire reach_blank = reach_done && blank_job;
+
+  // A blanking job stopped between its passes
+  logic between_stop_reg;
+  wire between_passes = (state == S_RUN) && blank_job && (gen_phase == P_MAPBK) &&
+      (gen_fill == '0) && (gen_look == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      between_stop_reg <= 1'b0;
+    end else if (stop_event && between_passes) begin
+      between_stop_reg <= 1'b1;
+    end
+  end
+
+  wire reach_blank_stop = job_end && between_stop_reg;
 
   always_comb begin
     if (rst_n) begin
@@ -934,6 +1046,8 @@ module anm_ctl_formal #(
         5: r_bus : assert (!reach_bus);
         6: r_cm_config : assert (!reach_cm_config);
         7: r_two_d : assert (!reach_two_d);
+        8: r_blank : assert (!reach_blank);
+        9: r_blank_stop : assert (!reach_blank_stop);
         default: ;
       endcase
     end

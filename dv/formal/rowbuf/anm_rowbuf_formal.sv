@@ -24,6 +24,7 @@ module anm_rowbuf_formal #(
     input logic mapbk_valid_in,
     input logic det_room_in,
     input logic cm_room_in,
+    input logic [3:0] bl_flags_in,
 
     // Job fields, used at job_clear only
     input logic [2:0] looks_in,
@@ -32,7 +33,8 @@ module anm_rowbuf_formal #(
     input logic [5:0] tr_in,
     input logic [2:0] gr_in,
     input logic [3:0] td_in,
-    input logic [1:0] gd_in
+    input logic [1:0] gd_in,
+    input logic [1:0] imode_in
 );
 
   localparam int FILL_W = $clog2(MAX_D + 2 * (`ANM_MAX_TD + `ANM_MAX_GD) + 2);
@@ -63,6 +65,7 @@ module anm_rowbuf_formal #(
       assume (half_sum <= 5'(MAX_W));
       assume (range_in >= range_span && range_in <= 10'(MAX_R));
       assume (doppler_in >= doppler_span && doppler_in <= 9'(MAX_D));
+      assume (imode_in <= 2'd2);
     end
   end
 
@@ -90,6 +93,7 @@ module anm_rowbuf_formal #(
     job_cfg[`ANM_JOB_GR] = gr_in;
     job_cfg[`ANM_JOB_TD] = td_in;
     job_cfg[`ANM_JOB_GD] = gd_in;
+    job_cfg[`ANM_JOB_IF_MODE] = imode_in;
   end
 
   // Our copy of the job
@@ -100,6 +104,7 @@ module anm_rowbuf_formal #(
   logic [5:0] tr_reg;
   logic [2:0] gr_reg;
   logic [4:0] half_reg;
+  logic blank_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -112,12 +117,16 @@ module anm_rowbuf_formal #(
       tr_reg      <= tr_in;
       gr_reg      <= gr_in;
       half_reg    <= (half_sum == 5'd0) ? 5'd1 : half_sum;
+      blank_reg   <= (imode_in != 2'd0);
     end
   end
 
   // Design. The sources offer words at will: the unit counts its own cells
-  // and takes no more than a frame holds.
+  // and takes no more than a frame holds. The blanking flags are free.
   wire fill_ready;
+  wire sc_valid;
+  wire sc_lead_valid;
+  wire [3:0] sc_lead_blank;
   wire mapbk_ready;
   wire scan_done;
   wire slots_free;
@@ -145,15 +154,18 @@ module anm_rowbuf_formal #(
       .mapbk_last   (1'b0),
       .det_room     (det_room_in),
       .cm_room      (cm_room_in),
+      .bl_col       (),
+      .bl_flags     (bl_flags_in),
       .cm_step      (),
-      .sc_valid     (),
+      .sc_valid     (sc_valid),
       .sc_first     (),
       .sc_last      (),
       .sc_frame_last(),
       .sc_row       (),
       .sc_lead_col  (),
-      .sc_lead_valid(),
+      .sc_lead_valid(sc_lead_valid),
       .sc_lead_data (),
+      .sc_lead_blank(sc_lead_blank),
       .sc_col_valid (),
       .sc_col_data  (),
       .sc_arm_a_mask(),
@@ -227,6 +239,8 @@ module anm_rowbuf_formal #(
 
   wire [FILL_W-1:0] need = FILL_W'(row_reg) + FILL_W'({half_reg, 1'b0});
   wire [FILL_W-1:0] fill_total = FILL_W'(doppler_reg) + FILL_W'({half_reg, 1'b0});
+  // A blanking job takes every fill index from read-back
+  wire [FILL_W-1:0] cube_total = blank_reg ? '0 : FILL_W'(doppler_reg);
 
   // The slots that the window of the current row reads
   logic [SLOTS-1:0] window_slots;
@@ -274,6 +288,12 @@ module anm_rowbuf_formal #(
       p_frame_free : assert (!job_reg || row_reg != ROW_W'(doppler_reg) || slots_free);
       p_frame_filled : assert (!job_reg || row_reg != ROW_W'(doppler_reg) || fill_index == fill_total);
       p_scan_done : assert (!job_reg || scan_done == (row_reg == ROW_W'(doppler_reg)));
+
+      // A blanking job takes no integ word, and a lead column outside the
+      // map or a job without blanking shows no flags
+      p_blank_no_fill : assert (!job_reg || !blank_reg || !fill_ready);
+      p_blank_outside : assert (!sc_valid || sc_lead_valid || sc_lead_blank == '0);
+      p_blank_off : assert (!job_reg || blank_reg || !sc_valid || sc_lead_blank == '0);
     end
   end
 
@@ -284,7 +304,7 @@ module anm_rowbuf_formal #(
 
   wire [COL_W:0] col_start = (COL_W + 1)'(1) - (COL_W + 1)'(tr_reg) - (COL_W + 1)'(gr_reg);
   wire [1:0] fill_state = dut.slot_state_reg[2*slot_of(fill_index)+:2];
-  wire back_phase = fill_index >= FILL_W'(doppler_reg) && fill_index < fill_total;
+  wire back_phase = fill_index >= cube_total && fill_index < fill_total;
 
   always_comb begin
     if (rst_n && REACH == 0 && STRENGTHEN != 0) begin
@@ -305,7 +325,7 @@ module anm_rowbuf_formal #(
         assert (dut.last_look_reg == looks_reg - 1'b1);
         assert (dut.range_reg == range_reg);
         assert (dut.last_row_reg == doppler_reg - 1'b1);
-        assert (dut.cube_total_reg == FILL_W'(doppler_reg));
+        assert (dut.cube_total_reg == cube_total && dut.blank_reg == blank_reg);
         assert (dut.fill_total_reg == fill_total);
         assert (dut.last_step_reg == last_step);
         assert (dut.col_start_reg == col_start);
@@ -318,7 +338,7 @@ module anm_rowbuf_formal #(
         assert ({1'b0, dut.fill_look_reg} <= looks_reg - 1'b1);
         assert (dut.fill_col_reg < range_reg);
         assert (!dut.write_phase_reg || fill_index < fill_total);
-        assert (!dut.write_phase_reg || dut.op_cube_reg == (fill_index < FILL_W'(doppler_reg)));
+        assert (!dut.write_phase_reg || dut.op_cube_reg == (fill_index < cube_total));
         assert (!dut.beat_valid_reg || back_phase);
         assert (!back_phase || !dut.fill_col_reg[0]);
         assert (unwind_reg || !back_phase || dut.beat_valid_reg || dut.fill_col_reg[2:0] == 3'd0);
@@ -359,8 +379,9 @@ module anm_rowbuf_formal #(
   end
 
   // Reach goals, run as bounded checks that expect to fail: a frame of the
-  // widest window that reuses slots and ends with every slot free, and the
-  // same after a job cleared mid-frame
+  // widest window that reuses slots and ends with every slot free, the same
+  // after a job cleared mid-frame, and the same for a blanking job, whose
+  // frame is read back from its first fill index
   logic restarted_reg;
   logic reused_reg;
 
@@ -388,6 +409,7 @@ module anm_rowbuf_formal #(
       assume (det_room_in && cm_room_in && fill_valid_in && mapbk_valid_in && !unwind_in);
       assume (looks_in == 3'd1 && range_in == 10'd3 && doppler_in == 9'd7);
       assume (tr_in == 6'd1 && gr_in == 3'd0 && td_in == 4'd2 && gd_in == 2'd1);
+      assume (imode_in == ((REACH == 3) ? 2'd1 : 2'd0));
     end
   end
 
@@ -396,6 +418,8 @@ module anm_rowbuf_formal #(
       always_comb if (rst_n) r_frame : assert (!(frame_free && half_reg == 5'(MAX_W)));
     end else if (REACH == 2) begin : g_reach_restart
       always_comb if (rst_n) r_restart : assert (!(frame_free && restarted_reg));
+    end else if (REACH == 3) begin : g_reach_blank
+      always_comb if (rst_n) r_blank : assert (!(frame_free && blank_reg && half_reg == 5'(MAX_W)));
     end
   endgenerate
 

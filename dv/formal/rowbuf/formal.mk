@@ -9,4 +9,4 @@ ROWBUF_FORMAL_DIR := $(BUILD_DIR)/formal/rowbuf
 .PHONY: formal-rowbuf
 formal-rowbuf:
 	@mkdir -p $(ROWBUF_FORMAL_DIR)
-	+TMPDIR=/tmp sby -f --prefix $(ROWBUF_FORMAL_DIR)/rowbuf dv/formal/rowbuf/rowbuf.sby prove reach_frame reach_restart
+	+TMPDIR=/tmp sby -f --prefix $(ROWBUF_FORMAL_DIR)/rowbuf dv/formal/rowbuf/rowbuf.sby prove reach_frame reach_restart reach_blank
