@@ -36,4 +36,6 @@ rtl/anm_cmap_fetch.v
 rtl/anm_cmap_update.v
 rtl/anm_cmap_write.v
 rtl/anm_cmap.v
+rtl/anm_intf_test.v
+rtl/anm_intf.v
 rtl/anm_cfar.v

@@ -4,7 +4,10 @@
 // runs a two-dimensional CFAR over a sliding band of power rows and writes maps,
 // detection records and channel snapshots. With the clutter map on, each cell
 // is also tested against its own average over earlier frames, which is updated
-// in memory. This level only wires the units.
+// in memory. With interference blanking on, a first pass builds the maps and
+// flags the range columns that an interferer raised, and a second pass reads
+// the maps back and scans them with those columns blanked. This level only
+// wires the units.
 
 `include "anm_defs.vh"
 
@@ -211,6 +214,28 @@ module anm_cfar #(
   wire                                     cw_ack;
   wire                                     cm_idle;
 
+  // Interference detection and blanking
+  wire                                     mw_fire;
+  wire                                     intf_done;
+  wire                                     intf_idle;
+  wire [                `ANM_NBLANK_W-1:0] blank_count;
+  wire [                 `ANM_RANGE_W-1:0] bl_col;
+  wire [               `ANM_MAX_LOOKS-1:0] bl_flags;
+  wire [               `ANM_MAX_LOOKS-1:0] sc_lead_blank;
+  wire [               `ANM_MAX_LOOKS-1:0] ws_blank;
+  wire [               `ANM_MAX_LOOKS-1:0] ws_fp_blank;
+  wire [               `ANM_MAX_LOOKS-1:0] dc_blank;
+  wire [               `ANM_MAX_LOOKS-1:0] dc_fp_blank;
+  wire [               `ANM_MAX_LOOKS-1:0] pk_blank;
+  wire                                     iw_req_valid;
+  wire                                     iw_req_ready;
+  wire [                  `ANM_ADDR_W-1:0] iw_req_addr;
+  wire [                 `ANM_BEATS_W-1:0] iw_req_beats;
+  wire                                     iw_data_valid;
+  wire                                     iw_data_ready;
+  wire [                  `ANM_DATA_W-1:0] iw_data;
+  wire                                     iw_ack;
+
   // Decisions
   wire                                     dc_valid;
   wire [               `ANM_DOPPLER_W-1:0] dc_row;
@@ -299,7 +324,9 @@ module anm_cfar #(
       .wr_err_addr    (wr_err_addr),
       .wr_err_source  (wr_err_source),
       .rd_outstanding (rd_outstanding),
-      .wr_outstanding (wr_outstanding)
+      .wr_outstanding (wr_outstanding),
+      .blank_tested   (intf_done),
+      .blank_count    (blank_count)
   );
 
   anm_ctl #(
@@ -348,7 +375,9 @@ module anm_cfar #(
       .int_idle       (int_idle),
       .rb_idle        (rb_idle),
       .gth_idle       (gth_idle),
-      .cm_idle        (cm_idle)
+      .cm_idle        (cm_idle),
+      .intf_done      (intf_done),
+      .intf_idle      (intf_idle)
   );
 
   anm_axi_rd u_axi_rd (
@@ -468,7 +497,10 @@ module anm_cfar #(
       .sc_next_mask (sc_next_mask),
       .scan_done    (scan_done),
       .slots_free   (rb_slots_free),
-      .idle         (rb_idle)
+      .idle         (rb_idle),
+      .bl_col       (bl_col),
+      .bl_flags     (bl_flags),
+      .sc_lead_blank(sc_lead_blank)
   );
 
   anm_winsum u_winsum (
@@ -490,6 +522,7 @@ module anm_cfar #(
       .sc_arm_b_mask(sc_arm_b_mask),
       .sc_prev_mask (sc_prev_mask),
       .sc_next_mask (sc_next_mask),
+      .sc_lead_blank(sc_lead_blank),
       .ws_valid     (ws_valid),
       .ws_row       (ws_row),
       .ws_col       (ws_col),
@@ -499,7 +532,9 @@ module anm_cfar #(
       .ws_fp_prev   (ws_fp_prev),
       .ws_fp_cur    (ws_fp_cur),
       .ws_fp_next   (ws_fp_next),
-      .ws_fp_valid  (ws_fp_valid)
+      .ws_fp_valid  (ws_fp_valid),
+      .ws_fp_blank  (ws_fp_blank),
+      .ws_blank     (ws_blank)
   );
 
   anm_os u_os (
@@ -519,6 +554,7 @@ module anm_cfar #(
       .sc_col_data  (sc_col_data),
       .sc_arm_a_mask(sc_arm_a_mask),
       .sc_arm_b_mask(sc_arm_b_mask),
+      .sc_lead_blank(sc_lead_blank),
       .os_look      (os_look)
   );
 
@@ -544,6 +580,8 @@ module anm_cfar #(
       .os_look      (os_look),
       .cm_look_pass (cm_look_pass),
       .cm_pool_pass (cm_pool_pass),
+      .ws_blank     (ws_blank),
+      .ws_fp_blank  (ws_fp_blank),
       .dc_valid     (dc_valid),
       .dc_row       (dc_row),
       .dc_col       (dc_col),
@@ -559,7 +597,9 @@ module anm_cfar #(
       .dc_snr_p     (dc_snr_p),
       .dc_snr_n     (dc_snr_n),
       .dc_snr_z     (dc_snr_z),
-      .dc_snr_l     (dc_snr_l)
+      .dc_snr_l     (dc_snr_l),
+      .dc_blank     (dc_blank),
+      .dc_fp_blank  (dc_fp_blank)
   );
 
   anm_cmap #(
@@ -586,6 +626,7 @@ module anm_cfar #(
       .ws_row_last      (ws_row_last),
       .ws_frame_last    (ws_frame_last),
       .ws_look          (ws_look),
+      .ws_blank         (ws_blank),
       .cm_look_pass     (cm_look_pass),
       .cm_pool_pass     (cm_pool_pass),
       .wr_req_valid     (cw_req_valid),
@@ -621,6 +662,8 @@ module anm_cfar #(
       .dc_snr_n     (dc_snr_n),
       .dc_snr_z     (dc_snr_z),
       .dc_snr_l     (dc_snr_l),
+      .dc_blank     (dc_blank),
+      .dc_fp_blank  (dc_fp_blank),
       .pk_valid     (pk_valid),
       .pk_frame_end (pk_frame_end),
       .pk_row       (pk_row),
@@ -633,7 +676,8 @@ module anm_cfar #(
       .pk_fp        (pk_fp),
       .pk_roff      (pk_roff),
       .pk_doff      (pk_doff),
-      .pk_cut       (pk_cut)
+      .pk_cut       (pk_cut),
+      .pk_blank     (pk_blank)
   );
 
   // gather reads none of the clutter map fields, which would only add pins
@@ -657,6 +701,7 @@ module anm_cfar #(
       .pk_roff      (pk_roff),
       .pk_doff      (pk_doff),
       .pk_cut       (pk_cut),
+      .pk_blank     (pk_blank),
       .det_room     (det_room),
       .rd_cmd_valid (rd1_cmd_valid),
       .rd_cmd_ready (rd1_cmd_ready),
@@ -678,6 +723,36 @@ module anm_cfar #(
       .overflow     (gth_overflow),
       .frame_done   (gth_frame_done),
       .idle         (gth_idle)
+  );
+
+  // intf sees every map word as the map writer takes it
+  assign mw_fire = int_mw_valid && int_mw_ready;
+
+  anm_intf #(
+      .MAX_RANGE(MAX_RANGE)
+  ) u_intf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_cfg      (job_cfg),
+      .job_clear    (job_clear),
+      .unwind       (unwind),
+      .mw_fire      (mw_fire),
+      .mw_word      (int_word),
+      .mw_look      (int_look),
+      .mw_row_end   (int_row_end),
+      .bl_col       (bl_col),
+      .bl_flags     (bl_flags),
+      .iw_req_valid (iw_req_valid),
+      .iw_req_ready (iw_req_ready),
+      .iw_req_addr  (iw_req_addr),
+      .iw_req_beats (iw_req_beats),
+      .iw_data_valid(iw_data_valid),
+      .iw_data_ready(iw_data_ready),
+      .iw_data      (iw_data),
+      .iw_ack       (iw_ack),
+      .intf_done    (intf_done),
+      .intf_idle    (intf_idle),
+      .blank_count  (blank_count)
   );
 
   anm_axi_wr u_axi_wr (
@@ -709,6 +784,14 @@ module anm_cfar #(
       .cw_data_ready    (cw_data_ready),
       .cw_data          (cw_data),
       .cw_ack           (cw_ack),
+      .iw_req_valid     (iw_req_valid),
+      .iw_req_ready     (iw_req_ready),
+      .iw_req_addr      (iw_req_addr),
+      .iw_req_beats     (iw_req_beats),
+      .iw_data_valid    (iw_data_valid),
+      .iw_data_ready    (iw_data_ready),
+      .iw_data          (iw_data),
+      .iw_ack           (iw_ack),
       .m_axi_awvalid    (m_axi_awvalid),
       .m_axi_awready    (m_axi_awready),
       .m_axi_awid       (m_axi_awid),

@@ -15,4 +15,6 @@ rtl/checkers/anm_axi_chk.sv
 rtl/checkers/anm_cfar_chk.sv
 rtl/checkers/anm_ctl_bound_chk.sv
 rtl/checkers/anm_cmap_chk.sv
+rtl/checkers/anm_intf_chk.sv
 rtl/checkers/anm_cover_chk.sv
+rtl/checkers/anm_blank_cover_chk.sv
