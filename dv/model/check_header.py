@@ -223,6 +223,9 @@ def read_spec(path):
         if field == "CMODE":
             for name, value in code_list(text.replace("Clutter map mode:", "")).items():
                 spec[("code", "CMODE", name)] = value
+        if field == "IMODE":
+            for name, value in code_list(text.replace("Interference detection:", "")).items():
+                spec[("code", "IMODE", name)] = value
         if field in ("LOOKS", "TR", "GR", "TD", "GD", "CAP"):
             spec[("const", "MAX_" + field)] = upper_bound(text)[1]
         if field == "CSHIFT":
@@ -234,6 +237,8 @@ def read_spec(path):
             spec[("const", "WEIGHT_FRAC_BITS")] = int(fixed.group(2))
         if fixed and field == "TC":
             spec[("const", "CM_TC_FRAC_BITS")] = int(fixed.group(2))
+        if fixed and field == "TI":
+            spec[("const", "IF_TI_FRAC_BITS")] = int(fixed.group(2))
     spec.title = "Config checks"
     for table in table_with(sections, "Config checks", "Bit"):
         for row in table:
@@ -303,6 +308,18 @@ def read_spec(path):
     for name, title, pattern in texts:
         spec.title = title
         spec[("const", name)] = number(search(sections, title, pattern).group(1))
+    spec.title = "Config checks"
+    spec[("const", "MASK_ALIGN")] = number(search(
+        sections, "Config checks", r"mask base is not a multiple of (\d+)").group(1))
+    spec.title = "Blanking mask"
+    match = search(sections, "Blanking mask",
+                   r"written as (\d+) bytes at\s+``mask_base \+ (\d+)\*l``")
+    spec[("const", "MASK_LOOK_BYTES")] = number(match.group(1))
+    spec[("const", "MASK_LOOK_PITCH")] = number(match.group(2))
+    match = search(sections, "Blanking mask", r"bit \(r mod (\d+)\) of byte r/(\d+)")
+    spec[("const", "MASK_BITS_A_BYTE")] = number(match.group(1))
+    if number(match.group(2)) != number(match.group(1)):
+        raise SpecError("the mask bit and byte of a column use different divisors")
     spec.title = "Threshold table"
     match = search(sections, "Threshold table", r"holds ([\d,]+) entries of (\d+) bits")
     spec[("const", "TABLE_ENTRIES")] = number(match.group(1))
@@ -364,11 +381,13 @@ MODEL_STAGING = {
     "cap": ("JOB_CAP", "CAP"), "trow": ("JOB_TROWS", "ROW"),
     "pregion": ("JOB_TROWS", "PREGION"), "tag": ("JOB_TAG", "TAG"),
     "cmode": ("JOB_CMAP", "CMODE"), "cshift": ("JOB_CMAP", "CSHIFT"),
-    "tc": ("JOB_CMAP_TC", "TC"),
+    "tc": ("JOB_CMAP_TC", "TC"), "imode": ("JOB_INTF", "IMODE"),
+    "ti": ("JOB_INTF_TI", "TI"), "pc": ("JOB_INTF_PC", "PC"),
 }
 MODEL_BLOCKS = {
     "cube_base": ("LOOK", "CUBE_LO", "CUBE_HI"), "dstride": ("LOOK", "DSTRIDE", None),
     "rstride": ("LOOK", "RSTRIDE", None), "map_base": ("LOOK", "MAP_LO", "MAP_HI"),
+    "nf": ("LOOK", "NFLOOR", None),
     "cin": ("CMAP", "CIN_LO", "CIN_HI"), "cout": ("CMAP", "COUT_LO", "COUT_HI"),
 }
 ONES = (1 << 64) - 1
@@ -407,7 +426,7 @@ def read_model():
                 model[("blockreg", kind, name)] = offset - base
                 if name.endswith("_HI"):
                     model[("field", "ADDR_HI", "ADDR")] = span_of(mask)
-    for attribute in ("rec_base", "snap_base"):
+    for attribute in ("rec_base", "snap_base", "mask_base"):
         changed = sorted((a, v) for a, v in probe_writes(**{attribute: ONES}).items() if v)
         model[("field", "ADDR_HI", "ADDR")] = span_of(changed[1][1])
     channel_map = {}
@@ -432,6 +451,8 @@ def read_model():
     model[("field", "IRQ", "ALL")] = span_of(am.IRQ_JOB_END | am.IRQ_ERROR | am.IRQ_TIMEOUT)
     model[("field", "RESULT_STATUS", "VALID")] = span_of(am.RESULT_VALID)
     model[("field", "RESULT_STATUS", "OVF")] = span_of(am.RESULT_OVF)
+    model[("field", "RESULT_STATUS", "BLANK")] = span_of(am.RESULT_BLANK)
+    model[("field", "RESULT_STATUS", "NBLANK")] = (am.RESULT_NBLANK_LSB, None)
     model[("field", "ERR_INFO", "SOURCE")] = (am.ERR_SOURCE_LSB, None)
     causes = 0
     for name, value in vars(am).items():
@@ -443,11 +464,14 @@ def read_model():
         model[("code", "EST", name)] = value
     for name, value in am.CMODE_NAMES.items():
         model[("code", "CMODE", name)] = value
+    for name, value in am.IMODE_NAMES.items():
+        model[("code", "IMODE", name)] = value
     for name in ("NONE", "DONE", "CONFIG", "BUS", "TIMEOUT", "ABORTED"):
         model[("code", "RESULT", name)] = getattr(am, "RES_" + name)
     sources = {"CUBE": "cube or map read-back read", "SNAP": "snapshot read",
                "MAP": "map write", "GATHER": "snapshot or record write",
-               "CMAP_READ": "clutter map read", "CMAP_WRITE": "clutter map write"}
+               "CMAP_READ": "clutter map read", "CMAP_WRITE": "clutter map write",
+               "MASK_WRITE": "blanking mask write"}
     for name, text in sources.items():
         model[("code", "SOURCE", text)] = getattr(am, "ERR_SRC_" + name)
 
@@ -478,6 +502,9 @@ def read_model():
     model[("const", "CM_SHIFT_MAX")] = am.CMAP_MAX_SHIFT
     model[("const", "SNAP_BYTES")] = am.CELL_BYTES
     model[("const", "REC_WORDS")] = am.RECORD_BYTES // 4
+    model[("const", "IF_TI_FRAC_BITS")] = am.TEST_FRACTION
+    model[("const", "MASK_ALIGN")] = am.MASK_ALIGN
+    model[("const", "MASK_LOOK_BYTES")] = am.MASK_BYTES
 
     # A vertex half a bin off and a ratio of 10 dB give the fraction bits
     model[("const", "REC_OFFSET_FRAC")] = (2 * am.parabolic_offset(0, 1, 1)).bit_length() - 1
@@ -491,7 +518,22 @@ def read_model():
     rows = am.map_writes(job, np.zeros((1, 3, 8), dtype=np.int64))
     model[("map_row",)] = lambda d: rows[d][0] if d < 3 else None
     model[("cm_word",)] = lambda d, r: am.clutter_address(0, d, r)
+    model[("mask_bit",)] = mask_bit_of
     return model
+
+
+def mask_bit_of(look, r):
+    """(byte offset from the mask base, bit) of column r of a look, from the
+    mask beats the model writes with only that column blanked."""
+    looks, length = am.MAX_LOOKS, am.MAX_RANGE
+    job = am.Job(looks=looks, range=length, imode=am.IMODE_ABSOLUTE, mask_base=0)
+    flags = np.zeros((looks, length), dtype=bool)
+    flags[look, r] = True
+    found = [(addr + index, value) for addr, data, _ in am.mask_writes(job, flags)
+             for index, value in enumerate(data) if value]
+    if len(found) != 1 or found[0][1] & (found[0][1] - 1):
+        raise SpecError("the model sets %d mask bytes for one blanked column" % len(found))
+    return found[0]
 
 
 def model_records():
@@ -517,11 +559,16 @@ def model_records():
                 cell = rng.integers(-scale, scale + 1, size=(am.CHANNELS, 2))
                 mem.write(am.cell_address(job, look, d, r), cell.astype("<i2").tobytes())
     table = [1 << (am.TEST_FRACTION - 1)] * am.TABLE_ENTRIES
-    result = am.run_job(job, mem, table)
     out = []
-    for fields in result.detections:
-        addr = job.rec_base + am.RECORD_BYTES * fields["index"]
-        out.append((fields, result.records[addr]))
+    # The same frame again in Cross mode with Ti = 1 blanks the louder look of
+    # every column, so every record of that job has a BLANK bit set
+    blanking = am.Job.from_dict(dict(vars(job), imode=am.IMODE_CROSS,
+                                     ti=1 << am.TEST_FRACTION, mask_base=0x600000))
+    for each in (job, blanking):
+        result = am.run_job(each, mem.copy(), table)
+        for fields in result.detections:
+            addr = each.rec_base + am.RECORD_BYTES * fields["index"]
+            out.append((fields, result.records[addr]))
     return job, out
 
 
@@ -529,7 +576,7 @@ def record_checks(values, job, records):
     """Header decode of each model record against the fields the model packed."""
     failures, count, wrong = [], 0, {}
     flags = dict.fromkeys(["noise_zero", "cut_zero", "fp_hi", "negative range offset",
-                           "negative Doppler offset", "negative SNR"], 0)
+                           "negative Doppler offset", "negative SNR", "blank"], 0)
     for fields, image in records:
         words = [int.from_bytes(image[4 * k:4 * k + 4], "little")
                  for k in range(values["ANM_REC_WORDS"])]
@@ -540,6 +587,7 @@ def record_checks(values, job, records):
             "ANM_REC_CUT_ZERO": fields["cut_zero"], "ANM_REC_FP_HI": fields["power"] >> 32,
             "ANM_REC_ROFF": fields["range_offset"] & 0xFFFF,
             "ANM_REC_DOFF": fields["doppler_offset"] & 0xFFFF,
+            "ANM_REC_BLANK": fields["blank"],
         }
         for stem, _, word in RECORD:
             value = words[values[word]]
@@ -566,6 +614,7 @@ def record_checks(values, job, records):
         flags["negative range offset"] |= int(fields["range_offset"] < 0)
         flags["negative Doppler offset"] |= int(fields["doppler_offset"] < 0)
         flags["negative SNR"] |= fields["snr"] >> 15
+        flags["blank"] |= int(fields["blank"] != 0)
     for stem, cases in wrong.items():
         index, got, packed = cases[0]
         failures.append("%s of %d of %d records is wrong, record %d decodes to %s, "
@@ -636,9 +685,13 @@ FIELDS = [
     ("ANM_JTAG_TAG", "JOB_TAG", "TAG"),
     ("ANM_JCM_MODE", "JOB_CMAP", "CMODE"), ("ANM_JCM_SHIFT", "JOB_CMAP", "CSHIFT"),
     ("ANM_JTC_TC", "JOB_CMAP_TC", "TC"),
+    ("ANM_RESULT_BLANK", "RESULT_STATUS", "BLANK"),
+    ("ANM_RESULT_NBLANK", "RESULT_STATUS", "NBLANK"),
+    ("ANM_JIF_MODE", "JOB_INTF", "IMODE"), ("ANM_JIF_TI", "JOB_INTF_TI", "TI"),
 ]
 CFG_CAUSES = ["LOOKS", "RANGE", "DOPPLER", "WINDOW", "RSPAN", "DSPAN", "EST", "FUSE",
-              "OSK", "CAP", "ALIGN", "STRIDE", "CMODE", "CSHIFT", "CALIGN"]
+              "OSK", "CAP", "ALIGN", "STRIDE", "CMODE", "CSHIFT", "CALIGN", "IMODE",
+              "ICROSS", "IEST", "IALIGN"]
 RECORD = [
     ("ANM_REC_RANGE", "RANGE", "ANM_REC_W_POS"), ("ANM_REC_DOPPLER", "DOPPLER", "ANM_REC_W_POS"),
     ("ANM_REC_SNR", "SNR", "ANM_REC_W_INFO"), ("ANM_REC_MASK", "MASK", "ANM_REC_W_INFO"),
@@ -647,6 +700,7 @@ RECORD = [
     ("ANM_REC_CUT_ZERO", "CUT_ZERO", "ANM_REC_W_INFO"),
     ("ANM_REC_FP_HI", "FP_HI", "ANM_REC_W_INFO"),
     ("ANM_REC_ROFF", "ROFF", "ANM_REC_W_OFFSET"), ("ANM_REC_DOFF", "DOFF", "ANM_REC_W_OFFSET"),
+    ("ANM_REC_BLANK", "BLANK", "ANM_REC_W_POS"),
 ]
 RECORD_WORDS = {"ANM_REC_W_POS": "RANGE", "ANM_REC_W_INFO": "SNR",
                 "ANM_REC_W_OFFSET": "ROFF", "ANM_REC_W_FP_LO": "FP_LO"}
@@ -668,16 +722,21 @@ CONSTANTS = {
     "ANM_REG_CMAP_STRIDE": "CMAP_STRIDE", "ANM_REC_WORDS": "REC_WORDS",
     "ANM_REC_OFFSET_FRAC": "REC_OFFSET_FRAC", "ANM_SNR_FRAC": "SNR_FRAC",
     "ANM_SNR_MAX": "SNR_MAX", "ANM_SNR_MIN": "SNR_MIN",
+    "ANM_IF_TI_FRAC_BITS": "IF_TI_FRAC_BITS", "ANM_MASK_ALIGN": "MASK_ALIGN",
+    "ANM_MASK_LOOK_BYTES": "MASK_LOOK_BYTES",
 }
 BLOCK_NAMES = {"LOOK": {"CUBE_LO": "CUBE_LO", "CUBE_HI": "CUBE_HI", "DSTRIDE": "DSTRIDE",
-                        "RSTRIDE": "RSTRIDE", "MAP_LO": "MAP_LO", "MAP_HI": "MAP_HI"},
+                        "RSTRIDE": "RSTRIDE", "MAP_LO": "MAP_LO", "MAP_HI": "MAP_HI",
+                        "NFLOOR": "NFLOOR"},
                "CMAP": {"IN_LO": "CIN_LO", "IN_HI": "CIN_HI", "OUT_LO": "COUT_LO",
                         "OUT_HI": "COUT_HI"}}
 CODES = {"ANM_EST_": "EST", "ANM_RES_": "RESULT", "ANM_RESP_": "RESP"}
 CMODES = {"OFF", "INIT", "LEARN", "DETECT", "ALONE"}
+IMODES = {"OFF", "ABSOLUTE", "CROSS"}
 SOURCES = {"CUBE": "cube or map read-back read", "SNAP": "snapshot read",
            "MAP": "map write", "GATHER": "snapshot or record write",
-           "CM_RD": "clutter map read", "CM_WR": "clutter map write"}
+           "CM_RD": "clutter map read", "CM_WR": "clutter map write",
+           "MASK": "blanking mask write"}
 # Same thing under another name in the RTL defines
 DEFS_ALIASES = {
     ("field", "TABLE_ADDR", "INDEX"): ("ANM_TADDR_W", "width"),
@@ -734,6 +793,8 @@ def map_header(objects):
                 mapping[name] = (("code", group, name[len(prefix):]), "value")
         if name.startswith("ANM_CM_") and name[7:] in CMODES:
             mapping[name] = (("code", "CMODE", name[7:]), "value")
+        if name.startswith("ANM_IF_") and name[7:] in IMODES:
+            mapping[name] = (("code", "IMODE", name[7:]), "value")
         if name.startswith("ANM_ERR_SRC_") and name[12:] in SOURCES:
             mapping[name] = (("code", "SOURCE", SOURCES[name[12:]]), "value")
     return mapping
@@ -866,6 +927,11 @@ def check(args):
     for d, r in cells:
         probes.append(("ANM_CM_WORD_OFFSET(%d,%d)" % (d, r),
                        "ANM_CM_WORD_OFFSET(%d, %d)" % (d, r)))
+    mask_columns = [(0, 0), (0, 7), (1, 8), (2, 100), (3, spec[("const", "MAX_RANGE")] - 1)]
+    for look, r in mask_columns:
+        probes.append(("ANM_MASK_LOOK_OFFSET(%d)" % look, "ANM_MASK_LOOK_OFFSET(%d)" % look))
+        probes.append(("ANM_MASK_BYTE(%d)" % r, "ANM_MASK_BYTE(%d)" % r))
+        probes.append(("ANM_MASK_BIT(%d)" % r, "ANM_MASK_BIT(%d)" % r))
     pairs = sorted(n[:-6] for n in objects if n.endswith("_SHIFT") and n[:-6] + "_MASK" in objects)
     for stem in pairs:
         probes.append(("GET:" + stem, "ANM_FIELD_GET(0xFFFFFFFFu, %s)" % stem))
@@ -913,7 +979,7 @@ def check(args):
     known = {"ANM_FIELD_GET", "ANM_FIELD_PREP", "ANM_REG_CHMASK", "ANM_REG_LOOK",
              "ANM_REG_CMAP", "ANM_REC_W_CUT", "ANM_CHMASK_WORD", "ANM_CHMASK_BIT",
              "ANM_MAP_ROW_OFFSET", "ANM_RECORD_OFFSET", "ANM_SNAPSHOT_OFFSET",
-             "ANM_CM_WORD_OFFSET"}
+             "ANM_CM_WORD_OFFSET", "ANM_MASK_LOOK_OFFSET", "ANM_MASK_BYTE", "ANM_MASK_BIT"}
     for name in functions:
         if name not in known:
             failures.append("%s(): no specification item to check it against" % name)
@@ -964,6 +1030,19 @@ def check(args):
         wanted = spec[("const", "CM_PITCH")] * d + spec[("const", "CM_WORD_BYTES")] * r
         compare(label, values[label], wanted, "the specification", "Clutter map layout")
         compare(label, values[label], model[("cm_word",)](d, r), "the model", "Clutter map layout")
+    per_byte = spec[("const", "MASK_BITS_A_BYTE")]
+    for look, r in mask_columns:
+        offset = "ANM_MASK_LOOK_OFFSET(%d)" % look
+        byte = "ANM_MASK_BYTE(%d)" % r
+        bit = "ANM_MASK_BIT(%d)" % r
+        compare(offset, values[offset], spec[("const", "MASK_LOOK_PITCH")] * look,
+                "the specification", "Blanking mask")
+        compare(byte, values[byte], r // per_byte, "the specification", "Blanking mask")
+        compare(bit, values[bit], 1 << r % per_byte, "the specification", "Blanking mask")
+        where, value = model[("mask_bit",)](look, r)
+        compare(offset + " + " + byte, values[offset] + values[byte], where, "the model",
+                "Blanking mask")
+        compare(bit, values[bit], value, "the model", "Blanking mask")
     for stem in pairs:
         key, form = mapping.get(stem + "_MASK", (None, None))
         if key not in spec:
@@ -992,7 +1071,12 @@ def check(args):
         if key[0] == "reg" and re.fullmatch(r"(LOOK|CMAP)\d+\..*", key[1]):
             continue
         whole = key[0] in ("field", "record") and spec[key][-2:] == (0, WORD_BITS)
-        if whole and (key[0] == "record" or ("reg", key[1]) in checked):
+        if whole and (key[0] == "record" or ("reg", key[1]) in checked
+                      or ("blockreg", "LOOK", key[1]) in checked):
+            continue
+        # A 40-bit base is written as its LO and HI registers
+        halves = [("reg", "%s_%s" % (key[1], half)) for half in ("LO", "HI")]
+        if key[0] == "field" and all(half in checked for half in halves):
             continue
         if key == ("field", "IRQ", "ALL"):
             continue

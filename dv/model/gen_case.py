@@ -26,6 +26,7 @@ MAP_OFFSET = 0x2000_0000
 MAP_REGION = 0x0010_0000
 REC_OFFSET = 0x2100_0000
 SNAP_OFFSET = 0x2200_0000
+MASK_OFFSET = 0x2300_0000
 STATUS_JOB_FIELDS = 0x77F  # BUSY, HALTED, TABLE_BUSY, UNWINDING, JOBQ, RESQ
 STATUS_NAMES = {"DONE": am.RES_DONE, "CONFIG": am.RES_CONFIG, "BUS": am.RES_BUS,
                 "TIMEOUT": am.RES_TIMEOUT, "ABORTED": am.RES_ABORTED}
@@ -72,7 +73,7 @@ def number(value):
 
 CASE_KEYS = ("scene", "table", "pool_table", "layout", "interrupted", "rejected", "cmap",
              "like", "finds", "spatial_misses", "misses", "cube_of", "same_records",
-             "done_or_timeout")
+             "done_or_timeout", "expect_blank")
 
 
 def build_job(index, spec):
@@ -101,6 +102,8 @@ def build_job(index, spec):
         job.rec_base = base + REC_OFFSET + layout.get("rec_offset", 0)
     if "snap_base" not in spec:
         job.snap_base = base + SNAP_OFFSET + layout.get("snap_offset", 0)
+    if "mask_base" not in spec and getattr(job, "imode", 0) & 3:
+        job.mask_base = base + MASK_OFFSET + layout.get("mask_offset", 0)
     if "tag" not in spec:
         job.tag = 0x100 + index
     skew = layout.get("skew", {})
@@ -110,6 +113,8 @@ def build_job(index, spec):
                            for l, value in enumerate(getattr(job, key))])
     job.rec_base += skew.get("rec_base", 0)
     job.snap_base += skew.get("snap_base", 0)
+    if "mask_base" in skew:
+        job.mask_base += skew["mask_base"]
     if "shift" not in spec:
         mean = spec.get("scene", {}).get("noise_mean", 1024)
         used = max(bin(job.chmask).count("1"), 1)
@@ -130,6 +135,9 @@ def synthesize(job, scene, rng):
     gain = (rng.standard_normal((looks, rows, length, 1))
             + 1j * rng.standard_normal((looks, rows, length, 1))) / math.sqrt(2)
     field = amplitude * gain * steer
+
+    for look, columns, factor_db in raised_columns(scene, looks, length):
+        field[look, :, columns] *= 10.0 ** (factor_db / 20.0)
 
     for region in scene.get("clutter", []):
         d_low, d_high = region.get("d", [0, rows - 1])
@@ -183,6 +191,27 @@ def synthesize(job, scene, rng):
         for look in cell.get("looks", range(looks)):
             samples[look, cell["d"], cell["r"]] = exact_cell(job, cell, rng)
     return samples
+
+
+def column_list(columns, length):
+    """Columns as a list, or {"from": a, "to": b} inclusive."""
+    if isinstance(columns, dict):
+        columns = list(range(columns["from"], columns["to"] + 1))
+    for r in columns:
+        if not 0 <= r < length:
+            raise SystemExit("column %d is outside the range of %d" % (r, length))
+    return list(columns)
+
+
+def raised_columns(scene, looks, length):
+    """(look, columns, factor in dB) of every "raise" entry of a scene."""
+    out = []
+    for entry in scene.get("raise", []):
+        look = entry["look"]
+        if not 0 <= look < looks:
+            raise SystemExit("raise names look %d of a job with %d looks" % (look, looks))
+        out.append((look, column_list(entry["cols"], length), entry.get("factor_db", 10.0)))
+    return out
 
 
 def exact_cell(job, cell, rng):
@@ -350,10 +379,18 @@ def fill_rows_in_order(job):
     return [(job.doppler - reach + i) % job.doppler for i in range(job.doppler)]
 
 
+def blanking_of(job):
+    """The column tests run: IMODE Absolute or Cross."""
+    return getattr(job, "imode", 0) & 3 in (1, 2)
+
+
 def readback_rows_in_order(job):
+    """Rows read back, in issue order. With blanking pass 2 reads every
+    fill index back, else only the last 2W."""
     reach = job.doppler_reach
+    first = 0 if blanking_of(job) else job.doppler
     return [(job.doppler - reach + i) % job.doppler
-            for i in range(job.doppler, job.doppler + 2 * reach)]
+            for i in range(first, job.doppler + 2 * reach)]
 
 
 def cube_runs(job, look, d):
@@ -404,6 +441,13 @@ def stream_bursts(job, result, stream, look):
         bursts = [burst for addr, beats in clutter_runs(job, job.cout, look)
                   for burst in write_bursts(addr, beats)]
         return "B", bursts, 5
+    if stream == "mask_write":
+        if not blanking_of(job):
+            return "B", [], 6
+        looks = range(job.looks) if look is None else [look]
+        bursts = [(job.mask_base + am.MASK_BYTES * l, am.MASK_BYTES // am.BEAT_BYTES)
+                  for l in looks]
+        return "B", bursts, 6
     look = 0 if look is None else look
     row_beats = (job.range + 7) // 8
     if stream == "cube":
@@ -459,6 +503,11 @@ def job_cycles(job, cfg, detections):
     beats = job.range * job.doppler * job.looks * am.CELL_BEATS
     base = beats * 2 + job.doppler * job.looks * (latency + 100)
     base += detections * job.looks * (2 * latency + 200) + 40000
+    # Pass 2 reads every row back after the column tests
+    if blanking_of(job):
+        rows = job.doppler + 2 * job.doppler_reach
+        base += rows * job.looks * (latency + 3 * job.range + 100)
+        base += job.looks * job.range + 16 + 2 * latency
     # The scan waits for clutter chunks, which a slow peer returns one by one
     if cmode_of(job) in CMODE_WRITES:
         chunks = job.doppler * job.looks * -(-job.range // CMAP_CHUNK_WORDS)
@@ -476,12 +525,15 @@ def job_cycles(job, cfg, detections):
 #                saturate [[d, r, looks...]], zero [[d, r, looks...]],
 #                zero_rows [[look, d]], row_constant [[d, I, looks...]],
 #                constant [[d, r, I, looks...]], fill [[d, r, I, Q, looks...]],
-#                power [{d, r, sum or q/half/delta, looks}] (exact channel power)
+#                power [{d, r, sum or q/half/delta, looks}] (exact channel power),
+#                raise [{look, cols: [r, ...] or {from, to}, factor_db}] (noise
+#                mean of those columns of the look raised in every row)
 #   table        {"pfa": p} (default 1e-4), {"const": T} or {"code": entry},
 #                plus "entries" overrides; pool_table the same for the pooled region
 #   layout       base, rstride, dstride, cube_offset, rec_offset, snap_offset,
-#                skew (byte offsets added per look to cube_base, dstride, rstride,
-#                map_base, cin and cout, and to rec_base and snap_base)
+#                mask_offset, skew (byte offsets added per look to cube_base,
+#                dstride, rstride, map_base, cin and cout, and to rec_base,
+#                snap_base and mask_base)
 #   interrupted  the job may stop anywhere (error, abort, reset): its outputs
 #                are preloaded into memory, so a write may happen or not. Its
 #                clutter beats are not preloaded but left free (compared only
@@ -502,6 +554,13 @@ def job_cycles(job, cfg, detections):
 #                the cycle its frame completes). Its writes and records are
 #                allowed but not compared at the end. The done_or_timeout step
 #                compares them all when the job ends DONE
+#   expect_blank "raise" (the pairs the scene raises) or [[look, cols], ...]:
+#                the model must blank exactly these (look, column) pairs, else
+#                the case is refused
+#
+# Blanking keys of a job: imode (0 Off, 1 Absolute, 2 Cross, 3 a config error,
+# or a name), ti, pc, nf (a list by look) and mask_base. Without mask_base a job
+# with IMODE not Off gets a 64-aligned mask region of its own in its block.
 #
 # Clutter map keys of a job (the Job fields of the model, names or numbers):
 #   cmode        0 Off, 1 Init, 2 Learn, 3 Detect, 4 Alone (5 to 7 are config
@@ -537,11 +596,17 @@ def job_cycles(job, cfg, detections):
 #   trap, check, check_job, err, err_at, err_check, err_info, ended, noerr,
 #   errbursts, slow, wait_addr, pending_read, axi_snap, axi_new, axi_count,
 #   quiet, no_reads, waits, race, irq_latency, table_write, cfg, push_race,
-#   done_or_timeout
+#   done_or_timeout, hold_at, phase, no_readback, elapsed, pass2_rate
+# ended takes "blank": true or false to check BLANK and NBLANK of a job that
+# ended early (the model's once its column tests have run, else 0).
+# wait_addr with "burst" waits for that burst of the stream, and hold_at holds
+# the write response of one burst (and so every later one) until releaseb.
 # Streams of err_at, slow, wait_addr and pending_read (with "look" where it
 # applies, and burst "first", "middle", "last" or an index in issue order):
 #   cube, readback (ARID 0), snap_read (ARID 1), cmap_rd (ARID 2, source 4),
-#   map_write (source 2), snap_write, rec_write (source 3), cmap_wr (source 5)
+#   map_write (source 2), snap_write, rec_write (source 3), cmap_wr (source 5),
+#   mask_write (source 6, every look unless one is named). With blanking the
+#   readback stream holds every read-back of pass 2 and map_write those of pass 1.
 # Without steps every job is pushed and its result checked in turn.
 class ClutterMap:
     def __init__(self, name, order, spec):
@@ -757,6 +822,8 @@ class Case:
                 raise SystemExit("%s: job %d reports (%d, %d)" % (self.name, index, d, r))
         if "same_records" in spec:
             self.check_same(index, spec["same_records"], result)
+        if "expect_blank" in spec:
+            self.check_blank(index, job, spec, result)
         if spec.get("spatial_misses"):
             spatial = copy.copy(job)
             spatial.cmode = 0
@@ -766,6 +833,29 @@ class Case:
                 if (d, r) in found:
                     raise SystemExit("%s: job %d reports (%d, %d) with the clutter map Off"
                                      % (self.name, index, d, r))
+
+    def check_blank(self, index, job, spec, result):
+        """The model's flags are exactly the (look, column) pairs named."""
+        wanted = spec["expect_blank"]
+        if wanted == "raise":
+            pairs = {(look, r) for look, columns, _ in
+                     raised_columns(spec.get("scene", {}), job.looks, job.range)
+                     for r in columns}
+        else:
+            pairs = {(look, r) for look, columns in wanted
+                     for r in column_list(columns, job.range)}
+        flags = getattr(result, "blank_flags", None)
+        if result.cfg_err or flags is None:
+            raise SystemExit("%s: job %d runs no column tests" % (self.name, index))
+        flags = np.asarray(flags, dtype=bool)
+        found = {(look, r) for look in range(job.looks) for r in range(job.range)
+                 if flags[look, r]}
+        if found != pairs:
+            extra = sorted(found - pairs)
+            missing = sorted(pairs - found)
+            raise SystemExit("%s: job %d blanks %d pairs not expected %s and misses %d %s"
+                             % (self.name, index, len(extra), extra[:8], len(missing),
+                                missing[:8]))
 
     def check_same(self, index, other, result):
         """Map words, records and counts of two jobs agree (record images hold
@@ -1001,6 +1091,8 @@ class Case:
                 if cmode_of(job) in CMODE_WRITES:
                     used.add(job.cout[look] >> 32)
             used.update((job.rec_base >> 32, job.snap_base >> 32))
+            if blanking_of(job):
+                used.add(job.mask_base >> 32)
         low = 0
         for block in sorted(used) + [am.ADDR_MASK + 1 >> 32]:
             if block << 32 > low:
@@ -1095,6 +1187,8 @@ class Case:
                        | (am.IRQ_TIMEOUT if status == "TIMEOUT" else 0))
         self.step_result({"job": index, "status": status, "pop": False,
                           "timeout": step.get("timeout", 2000000)})
+        if "blank" in step:
+            self.blank_fields(index, step["blank"])
         s.add("QUIET %d" % step.get("quiet", 300))
         if status != "CONFIG" and step.get("check_err", True):
             self.step_err_check({"job": index})
@@ -1113,6 +1207,16 @@ class Case:
         if halted and step.get("resume", True):
             s.write(am.REG_CTRL, am.CTRL_RESUME)
             s.read(am.REG_STATUS, 0, 2)
+
+    def blank_fields(self, index, tested):
+        """BLANK and NBLANK of a job that ended early: those of the model once
+        the column tests have run, else 0."""
+        result = self.results[index]
+        field = am.RESULT_BLANK | 0xFFF << am.RESULT_NBLANK_LSB
+        if tested and not getattr(result, "blank_tested", 0):
+            raise SystemExit("%s: job %d runs no column tests" % (self.name, index))
+        value = result.status_word & field if tested else 0
+        self.script.read(am.REG_RESULT_STATUS, value, field)
 
     def step_push_race(self, step):
         """PUSH of the staged job, repeated on a full job queue until the head
@@ -1187,18 +1291,94 @@ class Case:
         self.script.add("ERRBURSTS %d" % step["count"])
 
     def step_slow(self, step):
-        """Extra read latency on a stream, to hold the job in that phase."""
+        """Extra read latency on a stream, to hold the job in that phase. With
+        "fill" only the cube row of that fill index is slowed."""
         channel, _, _, low, high = self.stream(step)
+        if "fill" in step:
+            if step["stream"] != "cube":
+                raise SystemExit("%s: slow takes fill on the cube stream only" % self.name)
+            job = self.jobs[step["job"]]
+            d = fill_rows_in_order(job)[step["fill"]]
+            runs = cube_runs(job, step.get("look", 0), d)
+            low = min(addr for addr, _ in runs)
+            high = max(addr + beats * am.BEAT_BYTES - 1 for addr, beats in runs)
         line = "SLOWR %010X %010X %d" % (low, high, step["extra"])
         if channel in ("R0", "R1", "R2"):
             line += " %s" % channel[1]
         self.script.add(line)
 
     def step_wait_addr(self, step):
-        channel, _, _, low, high = self.stream(step)
+        """The first burst of a stream accepted, or with "burst" that one,
+        counted in issue order within the stream's address range."""
+        channel, bursts, _, low, high = self.stream(step)
         kind = "AW" if channel == "B" else "A" + channel
-        self.script.add("WAITADDR %s %010X %010X %d" % (kind, low, high,
-                                                         step.get("timeout", 400000)))
+        line = "WAITADDR %s %010X %010X %d" % (kind, low, high, step.get("timeout", 400000))
+        if "burst" in step:
+            line += " %d" % (self.burst_index(step, bursts) + 1)
+        self.script.add(line)
+
+    def step_hold_at(self, step):
+        """Write responses of one burst of a stream held until releaseb.
+        Responses return in order, so every later one waits as well."""
+        channel, bursts, _, _, _ = self.stream(step)
+        if channel != "B":
+            raise SystemExit("%s: hold_at needs a write stream" % self.name)
+        addr = bursts[self.burst_index(step, bursts)][0]
+        self.script.add("HOLDBAT %010X %010X" % (addr, addr))
+
+    def step_phase(self, step):
+        """Wait until a blanking job reaches a phase, seen from its traffic.
+        pass1: a cube read burst of look 0 ("burst", middle by default).
+        tests: the AW of the last map write of pass 1. between: the AW of the
+        last mask write as well. Both need hold_at on that map write before
+        the push, so pass 2 cannot start, and axi_snap before the push, as
+        they check that only cube reads have been issued. pass2: a read-back
+        burst of look 0 ("burst", first by default)."""
+        index = step["job"]
+        job = self.jobs[index]
+        if not blanking_of(job):
+            raise SystemExit("%s: phase needs a job with blanking" % self.name)
+        at = step["at"]
+        timeout = step.get("timeout", 400000)
+        if at == "pass1":
+            self.step_wait_addr({"job": index, "stream": "cube", "look": 0,
+                                 "burst": step.get("burst", "middle"), "timeout": timeout})
+        elif at in ("tests", "between"):
+            self.step_wait_addr({"job": index, "stream": "map_write", "look": job.looks - 1,
+                                 "burst": "last", "timeout": timeout})
+            if at == "between":
+                self.step_wait_addr({"job": index, "stream": "mask_write", "burst": "last",
+                                     "timeout": timeout})
+            self.step_no_readback({"job": index})
+        elif at == "pass2":
+            self.step_wait_addr({"job": index, "stream": "readback", "look": 0,
+                                 "burst": step.get("burst", "first"), "timeout": timeout})
+        else:
+            raise SystemExit("%s: unknown phase %r" % (self.name, at))
+        self.script.add("MARK job %d in %s" % (index, at))
+
+    def step_no_readback(self, step):
+        """Since axi_snap, ARID 0 has carried exactly the cube reads of the job."""
+        job = self.jobs[step["job"]]
+        cube = sum(len(stream_bursts(job, None, "cube", look)[1]) for look in range(job.looks))
+        self.script.add("AXICOUNT AR0 %d" % cube)
+
+    def step_elapsed(self, step):
+        """Cycles since the last timer step, at most "max"."""
+        self.script.add("CYCLES %s %d" % (step.get("name", self.name), step["max"]))
+
+    def step_pass2_rate(self, step):
+        """Cycles from the first read-back of pass 2 to the result, which the
+        timer step after phase pass2 starts. Each of the (D+2W)L row reads of
+        pass 2 may take 2R row-buffer port cycles and R+Gr+Tr of scan, plus
+        "margin" cycles (64 by default), and "fixed" cycles (2,000 by default)
+        cover the read latency at the start and the records at the end."""
+        job = self.jobs[step["job"]]
+        rows = (job.doppler + 2 * job.doppler_reach) * job.looks
+        per_row = 3 * job.range + job.gr + job.tr + step.get("margin", 64)
+        self.script.add("CYCLES %s_pass2 %d %d" % (step.get("name", self.name),
+                                                    rows * per_row + step.get("fixed", 2000),
+                                                    rows))
 
     def step_pending_read(self, step):
         channel, _, _, low, high = self.stream(step)
@@ -1302,7 +1482,7 @@ class Case:
             if result is None or result.cfg_err:
                 continue
             for stream in ("cube", "readback", "snap_read", "cmap_rd", "map_write",
-                           "snap_write", "rec_write", "cmap_wr"):
+                           "snap_write", "rec_write", "cmap_wr", "mask_write"):
                 looks = range(job.looks) if stream in ("cube", "readback", "map_write") else [None]
                 for look in looks:
                     channel, bursts, _ = stream_bursts(job, result, stream, look)
@@ -1346,10 +1526,12 @@ class Case:
             if result is None:
                 lines.append("%s job %d: never runs" % (self.name, index))
                 continue
-            lines.append("%s job %d: status %d cfg_err %04X records %d overflow %d sat %d"
-                         " cmode %d" % (self.name, index, result.status, result.cfg_err,
-                                        result.record_count, result.overflow,
-                                        result.sat_count, cmode_of(job)))
+            lines.append("%s job %d: status %d cfg_err %05X records %d overflow %d sat %d"
+                         " cmode %d imode %d blanked %d"
+                         % (self.name, index, result.status, result.cfg_err,
+                            result.record_count, result.overflow, result.sat_count,
+                            cmode_of(job), getattr(job, "imode", 0),
+                            getattr(result, "nblank", 0)))
         return "\n".join(lines)
 
 

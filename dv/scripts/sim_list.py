@@ -3,8 +3,8 @@
 
 Every listed case must exist and carry a reason. Every reset, abort,
 watchdog, error and requests-meet case must be listed, and the listed cases
-together must run every estimator and every clutter mode. With --names the
-listed case names are printed one a line, for make.
+together must run every estimator, every clutter mode and both interference
+modes. With --names the listed case names are printed one a line, for make.
 """
 
 import argparse
@@ -14,10 +14,13 @@ import sys
 from pathlib import Path
 
 # Name patterns of the cases that must run from X
-REQUIRED = re.compile(r"^(rst_|err_|cm_reset_|cm_err_|cm_abort_|cfg_)|config|abort|watchdog|reset")
+REQUIRED = re.compile(r"^(rst_|err_|cm_reset_|cm_err_|cm_abort_|cfg_|bl_err_|bl_abort_|bl_reset_"
+                      r"|bl_config)|config|abort|watchdog|reset")
 
 ESTIMATORS = ("CA", "GO", "SO", "WCA", "CC", "OS", "CMLD", "OS2D", "CMLD2D")
 CLUTTER_MODES = ("OFF", "INIT", "LEARN", "DETECT", "ALONE")
+INTERFERENCE_MODES = ("ABSOLUTE", "CROSS")
+IMODE_CODES = {0: "OFF", 1: "ABSOLUTE", 2: "CROSS"}
 
 
 def read_list(path: Path):
@@ -41,9 +44,10 @@ def read_list(path: Path):
 
 
 def job_modes(case_file: Path):
-    """Estimators and clutter modes named by the jobs of a case file."""
+    """Estimators, clutter modes and interference modes named by the jobs of
+    a case file."""
     spec = json.loads(case_file.read_text())
-    estimators, modes = set(), set()
+    estimators, modes, imodes = set(), set(), set()
     for job in spec.get("jobs", []):
         est = job.get("est", "CA")
         if isinstance(est, str):
@@ -51,7 +55,9 @@ def job_modes(case_file: Path):
         mode = job.get("cmode", "Off")
         if isinstance(mode, str):
             modes.add(mode.upper())
-    return estimators, modes
+        imode = job.get("imode", "Off")
+        imodes.add(imode.upper() if isinstance(imode, str) else IMODE_CODES.get(imode, ""))
+    return estimators, modes, imodes
 
 
 def main() -> int:
@@ -76,18 +82,22 @@ def main() -> int:
             problems.append(f"{name} is a reset, abort, watchdog, error or requests-meet case "
                             "and must be listed")
 
-    estimators, modes = set(), set()
+    estimators, modes, imodes = set(), set(), set()
     for name in rows:
         if name in existing:
-            found_est, found_modes = job_modes(existing[name])
+            found_est, found_modes, found_imodes = job_modes(existing[name])
             estimators |= found_est
             modes |= found_modes
+            imodes |= found_imodes
     for est in ESTIMATORS:
         if est not in estimators:
             problems.append(f"no listed case runs estimator {est}")
     for mode in CLUTTER_MODES:
         if mode not in modes:
             problems.append(f"no listed case runs clutter mode {mode.title()}")
+    for mode in INTERFERENCE_MODES:
+        if mode not in imodes:
+            problems.append(f"no listed case runs interference mode {mode.title()}")
 
     if problems:
         for problem in problems:

@@ -141,6 +141,8 @@ module anm_axi_mem
   longint first_error_read = -1;
   longint first_error_write = -1;
   longint hold_left = 0;
+  longint unsigned hold_low[$];
+  longint unsigned hold_high[$];
   int unsigned next_serial = 0;
   int unsigned read_serial = 0;
   longint unsigned cycle;
@@ -299,6 +301,8 @@ module anm_axi_mem
       if (responses[i].due > cycle) responses[i].due = cycle;
     end
     hold_left = 0;
+    hold_low.delete();
+    hold_high.delete();
   endfunction
 
   function automatic void mark_errors();
@@ -339,8 +343,23 @@ module anm_axi_mem
     hold_left = count;
   endfunction
 
+  // Responses of write bursts that start in the range are held (HOLDBAT)
+  function automatic void hold_range(longint unsigned low, longint unsigned high);
+    hold_low.push_back(low);
+    hold_high.push_back(high);
+  endfunction
+
+  function automatic bit held_address(axi_addr_t addr);
+    foreach (hold_low[i]) begin
+      if (longint'(addr) >= hold_low[i] && longint'(addr) <= hold_high[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void release_responses();
     hold_left = 0;
+    hold_low.delete();
+    hold_high.delete();
     foreach (responses[i]) responses[i].held = 1'b0;
   endfunction
 
@@ -409,6 +428,8 @@ module anm_axi_mem
     early_beats.delete();
     responses.delete();
     hold_left = 0;
+    hold_low.delete();
+    hold_high.delete();
   endfunction
 
   // Oldest burst of its ID, so bursts of one ID return in order
@@ -605,7 +626,8 @@ module anm_axi_mem
       writes[0] = burst;
       if (burst.taken == burst.beats) begin
         due = cycle + longint'(write_latency) - 1;
-        responses.push_back('{burst.id, burst.resp, due, hold_left > 0});
+        responses.push_back('{burst.id, burst.resp, due,
+                              hold_left > 0 || held_address(burst.addr)});
         if (hold_left > 0) hold_left--;
         void'(writes.pop_front());
       end

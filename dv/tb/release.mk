@@ -7,8 +7,11 @@ RELEASE_CASE_NAMES := $(sort $(basename $(notdir $(wildcard $(RELEASE_CASE_DIR)/
 
 .PHONY: test-full-frame $(addprefix release-,$(RELEASE_CASE_NAMES))
 
-test-full-frame: release-dir_full_frame
-	@$(PYTHON) dv/scripts/summarize.py --runs $(RELEASE_OUT) dir_full_frame
+# The blanking frame must also end within 30 ms at 320 MHz (9,600,000 cycles)
+FULL_FRAME_CASES := dir_full_frame bl_frame_full
+
+test-full-frame: $(addprefix release-,$(FULL_FRAME_CASES))
+	@$(PYTHON) dv/scripts/summarize.py --runs $(RELEASE_OUT) $(FULL_FRAME_CASES)
 
 $(addprefix release-,$(RELEASE_CASE_NAMES)): release-%:
 	@rm -rf $(RELEASE_OUT)/$*

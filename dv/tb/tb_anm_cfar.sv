@@ -743,33 +743,76 @@ module tb_anm_cfar
     endcase
   endfunction
 
-  // WAITADDR AR|AR0|AR1|AR2|AW low high timeout: wait for a burst accepted in
-  // the range, of one read ID if given
+  // WAITADDR AR|AR0|AR1|AR2|AW low high timeout [count]: wait for count
+  // bursts (one by default) accepted in the range, of one read ID if given
   task automatic wait_address();
     longint unsigned low;
     longint unsigned high;
     longint timeout;
     longint waited;
+    longint count;
     int read_id;
-    parse_error = words.size() != 5;
+    parse_error = !(words.size() inside {5, 6});
     low = arg_hex(2, `ANM_ADDR_W);
     high = arg_hex(3, `ANM_ADDR_W);
     timeout = arg_decimal(4);
-    if (parse_error || !(words[1] inside {"AR", "AR0", "AR1", "AR2", "AW"})) begin
+    count = (words.size() == 6) ? arg_decimal(5) : 1;
+    if (parse_error || count < 1 || !(words[1] inside {"AR", "AR0", "AR1", "AR2", "AW"})) begin
       not_understood();
       return;
     end
     read_id = read_id_of(words[1]);
     u_mem.watch(words[1] == "AW", low, high, read_id);
     waited = 0;
-    while (u_mem.watch_hits == 0 && waited < timeout) begin
+    while (longint'(u_mem.watch_hits) < count && waited < timeout) begin
       @(posedge clk);
       waited++;
     end
-    check(u_mem.watch_hits != 0, $sformatf(
-          "apb.txt line %0d: no %s burst in %010h to %010h within %0d cycles", line_number,
-          words[1], low, high, timeout));
+    check(longint'(u_mem.watch_hits) >= count, $sformatf(
+          "apb.txt line %0d: %0d of %0d %s bursts in %010h to %010h within %0d cycles",
+          line_number, u_mem.watch_hits, count, words[1], low, high, timeout));
     @(posedge clk);
+  endtask
+
+  // HOLDBAT low high: responses of write bursts starting in the range are held
+  // until RELEASEB
+  task automatic hold_at_address();
+    longint unsigned low;
+    longint unsigned high;
+    parse_error = words.size() != 3;
+    low = arg_hex(1, `ANM_ADDR_W);
+    high = arg_hex(2, `ANM_ADDR_W);
+    if (parse_error) begin
+      not_understood();
+      return;
+    end
+    u_mem.hold_range(low, high);
+  endtask
+
+  // CYCLES name max [rows]: cycles since TIMER, at most max
+  task automatic report_cycles();
+    longint limit;
+    longint rows;
+    longint unsigned cycles;
+
+    cycles = cycle - timer_start;
+
+    parse_error = !(words.size() inside {3, 4});
+    limit = arg_decimal(2);
+    rows = (words.size() == 4) ? arg_decimal(3) : 0;
+    if (parse_error || rows < 0) begin
+      not_understood();
+      return;
+    end
+    if (rows > 0) begin
+      $display("CYCLES %s %0d, %0.1f a row over %0d rows, limit %0d", words[1], cycles,
+               real'(cycles) / real'(rows), rows, limit);
+    end else begin
+      $display("CYCLES %s %0d, limit %0d", words[1], cycles, limit);
+    end
+    check(cycles <= longint'(limit), $sformatf(
+          "apb.txt line %0d: CYCLES %s took %0d cycles, limit %0d", line_number, words[1], cycles,
+          limit));
   endtask
 
   // PENDR low high want [id]: whether the model holds an open read in the range
@@ -1199,6 +1242,8 @@ module tb_anm_cfar
         else u_mem.hold_responses(value);
       end
       "RELEASEB": u_mem.release_responses();
+      "HOLDBAT": hold_at_address();
+      "CYCLES": report_cycles();
       "RESET": reset_line();
       "TIMER": timer_start = cycle;
       "RATE": report_rate();
