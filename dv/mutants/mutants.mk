@@ -6,7 +6,7 @@ MUTANT_LIMIT ?= 1200
 MUTANT_CI_UNITS := $(shell cat dv/mutants/ci_units.txt 2>/dev/null)
 
 # Top-level case sets that catch faults in units without a testbench of their own
-MTEST_CTL := ca_config_error ca_back_to_back err_abort_mid_frame ca_range_stride cm_config cm_abort_watchdog cfg_est_fuse est2d_k_limits bl_config bl_abs_one_look
+MTEST_CTL := ca_config_error ca_back_to_back err_abort_mid_frame ca_range_stride cm_config cm_abort_watchdog cfg_est_fuse est2d_k_limits bl_config bl_abs_one_look bl_after_off_slow_acks
 MTEST_AXI_WR := ca_two_look ca_snapshot_4k ca_range_edges cm_cross_4k cm_looks_ranges cm_err_writes
 MTEST_ROWBUF := ca_doppler_shapes ca_two_look ca_doppler_wrap ca_one_row cm_modes_shift cm_throughput_detect bl_abs_two_looks
 MTEST_GATHER := ca_write_backpressure ca_cap_overflow ca_snapshot_4k
