@@ -46,7 +46,7 @@ help:
 	@echo "make pnr       layout and equivalence of every unit, full-size synthesis, gate-level run"
 	@echo "make gate      one top-level case on the synthesized netlist"
 	@echo "make random-long  the long constrained-random regression (release)"
-	@echo "make test-full-frame  one frame at the full size of the shipped build (release)"
+	@echo "make test-full-frame  full-size frames of the shipped build, with and without blanking (release)"
 	@echo "make mutants   planted-fault runs"
 	@echo "make ci        what CI runs, with a summary of the steps"
 

@@ -21,67 +21,21 @@ Units
             APB                                           AXI read                AXI write
              |                                              |  ^                      ^
            regs <--> ctl ------ fill and read-back runs --> axi_rd                 axi_wr
-                                                      ID0 |  ID1 |  ID2 |         ^   ^   ^
-                                                          |      |      v         |   |   |
-                         map read-back beats              |      |     cmap ------+   |   |
-                 rowbuf <---------------------------------+      |     ^  |           |   |
-                   ^   \                                         |     |  | clutter   |   |
-                   |    scan columns -> winsum ------------------|-----+  | tests     |   |
-                   |                \          \                 |        v           |   |
-                   |                 \          +------------------> decide -> peak   |   |
-                   |                  \--> os -------------------|----^         |     |   |
-                   |                                             +-----> gather <+----+   |
-                   |                                                                      |
-                   +----------------------------------- integ <--- cube beats (ID0)       |
-                                                          |                               |
-                                                          +------------ map words --------+
-
-=========  ======================================================================
-Unit       Job
-=========  ======================================================================
-regs       APB slave, registers, job staging and the four-deep job queue, the
-           threshold table RAM, the active-job shadow, the result queue, error
-           capture and the interrupt
-ctl        Job sequencer: config check, table copy, k' table, fill order and
-           run addresses, read-back gating, completion, abort, unwinding and
-           the watchdog
-axi_rd     AR and R for three clients. Cuts runs into bursts, keeps at most 16
-           in flight over the three IDs, grants AR round robin, reserves buffer
-           space before issue, returns data in order per client and captures
-           error responses
-axi_wr     AW, W and B for the map writer, gather and the clutter map. Packs
-           map words into beats, cuts runs into bursts, issues a burst only once
-           all its data is buffered, acknowledges requests in order
-integ      Eight square-law lanes and a 39-bit accumulator per cell, channel
-           mask, shift with round half to even, saturation count
-rowbuf     24 row slots of 512 cells for four looks, filled from integ or from
-           map read-back, and the scan controller that reads one window column
-           a cycle
-winsum     Running range sums with guard exclusion and edge counts, Doppler arm
-           sums, censored sums and counts, fused power of three rows
-os         Sorted range-line window and Doppler sorting network per look,
-           rank select across both lists, k'-th smallest and sum of the k'
-           smallest
-decide     The nine estimators, the pipelined multiply-compare per look, and
-           k-of-L or pooled fusion
-peak       Local-maximum filter, parabolic offsets and the log2-based SNR
-gather     Detection queue, cap, snapshot fetch and write, record write, and
-           the record count on write completion
-cmap       Clutter map prefetch into one FIFO per look, the per-look and pooled
-           clutter tests, the map update and the clutter row writes
-=========  ======================================================================
-
-RAMs and FIFOs sit behind our wrappers (``anm_ram_sp``, ``anm_ram_1r1w``,
-``anm_fifo``). Arrays over 4,096 bits become ASAP7 macros inside the wrapper,
-and smaller ones stay in flops. The macros are one-port with no write mask,
-which shapes the row buffer and the AXI read buffer below.
-
-A job is copied into an active shadow when it starts, so every unit reads stable
-parameters for the whole job and software can stage the next job straight away.
-The job's threshold row (and, for pooled fusion, its region of four rows) is
-copied into decide's own shadows at the same time. The per-look shadow is 128
-entries of flops with four read ports, one per look, and the pooled shadow is a
-512-entry RAM.
+                                                      ID0 |  ID1 |  ID2 |         ^   ^   ^   ^
+                                                          |      |      v         |   |   |   |
+                         map read-back beats              |      |     cmap ------+   |   |   |
+                 rowbuf <---------------------------------+      |     ^  |           |   |   |
+                   ^ ^ \                                         |     |  | clutter   |   |   |
+                   | |  scan columns -> winsum ------------------|-----+  | tests     |   |   |
+                   | |              \          \                 |        v           |   |   |
+                   | |               \          +------------------> decide -> peak   |   |   |
+                   | |                \--> os -------------------|----^         |     |   |   |
+                   | |                                           +-----> gather <+----+   |   |
+                   | +--- column flags --- intf ------------------------- mask -----------+   |
+                   |                        ^                                                 |
+                   +--------------------- integ <--- cube beats (ID0)                         |
+                                            |                                                 |
+                                            +------------------- map words -------------------+
 
 
 Order of work in a frame
@@ -353,6 +307,72 @@ output map is partly written, and software that wants to run the frame again
 keeps the input map by using separate bases.
 
 
+Interference detection and blanking
+===================================
+
+A chirp from another radar that sweeps through our band leaves a short
+broadband burst in a few chirps. After the range and Doppler FFTs the burst is
+spread over every Doppler bin of the range cells it touched, so one look sees a
+raised floor along whole range columns of its map. The two subframes are
+frequency diverse and taken at different times, so an interferer seldom hits
+both looks in the same columns. We test every column of every look once its map
+is complete and blank the columns that fail, so that the CFAR does not see
+them.
+
+A column can only be tested once all of its rows are in, so a blanking job runs
+the frame twice. Pass 1 is the normal cube pass without the scan. integ writes
+the maps as usual but offers nothing to rowbuf and waits for no slot, and intf
+adds every map word, clipped to PC, into its column sum. The first row of each
+look writes its sums rather than adding to them, so nothing is left over from
+an earlier job, an abort or the RAM contents after reset (review finding 23).
+Once the last word of pass 1 is in, intf tests the columns, keeps the flags in
+registers for the rest of the job and writes the mask. Pass 2 starts when the
+tests have ended and every map write of pass 1 has its response. It reads every
+row back in the usual fill order from row D-W, so all D+2W fill indices are
+read-backs, and the scan runs over it exactly as over the normal fill. Pass 2
+costs (D+2W)LR words at two rowbuf port cycles each, about 570,000 cycles
+(1.8 ms) for a two-look frame of 512 by 256 at W = 11, and reads the maps once
+more, 0.5% of the cube traffic.
+
+intf keeps the sums in one RAM of 512 words of 160 bits, the four looks of a
+column side by side, which the wrapper places as two 256 x 256 macros. A map
+word takes three cycles of read, add and write. The words come from the map
+writer's handshake, which intf cannot stall, so they wait in an eight-entry
+queue. integ releases at most five words back to back after a stall and then
+one every 24 cycles at best, so the queue never fills, and the checker asserts
+it. The tests read one column a cycle with all looks at once, which Cross mode
+needs anyway for the minimum over the other looks, and run on four copies of
+cmap's multiply-compare. The Absolute side NF*D is built by shift and add in the
+first cycles of the job. From the last word of pass 1 to the end of the tests
+takes R+14 cycles with an empty queue and at most R+26. The mask is written as
+one two-beat request a look through a fourth source of axi_wr, with error
+source 6.
+
+The flags reach the scan at its leading edge. rowbuf looks up the flags of the
+lead column with each step and hands them to winsum and os beside the lead
+data, and they travel down the range window with the cell, so every unit sees
+the flags of the cells it holds. A blanked cell drops out of its look's range
+sums, counts, censored sums and the os window exactly like a cell outside the
+map. The Doppler arms lie in the CUT's own column and are never blanked.
+winsum gives decide and cmap the CUT column's set (``ws_blank``), and forms the
+fused powers over the looks that are not blanked in that column. Its fused
+power stream runs one column ahead of the cells, so it carries its own copy of
+the set (``ws_fp_blank``) for peak's range neighbours.
+
+decide clears the per-look decision of a blanked look after the clutter test is
+combined, so a blanked look neither declares nor participates, and FUSE_K is
+not lowered (review finding 22). A pooled job declares nothing in a column with
+a blanked look. peak leaves out a range neighbour whose column has a different
+set of blanked looks, both in the filter and for the range offset (review
+finding 25). cmap keeps a blanked cell's level in Learn, Detect and Alone and
+writes 0 in Init (review finding 26). WCA and pooled fusion with any estimator
+but CA and CC are refused at job start (review finding 24), because their
+table indices assume one window shape for every cell.
+
+The flags cost 2 Kbit of registers and the sums 80 Kbit (128 Kbit of macro).
+With IMODE Off none of this changes a cycle of the job.
+
+
 Flow control and deadlock
 =========================
 
@@ -538,6 +558,24 @@ cmap, decide      cm_look_pass,    Per-look and pooled clutter tests of a cell, 
 cmap, axi_wr      cw_req_*,        Clutter chunk write request (address, beats,
                   cw_data_*,       words in the last beat), then its beats. cw_ack
                   cw_ack           pulses once per request when its responses are in.
+integ, intf       mw_fire          Each map word as the map writer takes it, with
+                                   its look and row end
+intf, ctl         intf_done,       The column tests have ended (pass 2 may start),
+                  intf_idle        and nothing of intf is pending
+intf, rowbuf      bl_col,          Flags of a column, one cycle after its index
+                  bl_flags
+rowbuf, winsum    sc_lead_blank    Blanked looks of the lead column, with the
+                                   step. os takes it too.
+winsum, decide    ws_blank,        Blanked looks of the CUT column, and of the
+                  ws_fp_blank      column of the fused power stream. cmap takes
+                                   ws_blank too.
+decide, peak      dc_blank,        The same two sets at decide's output
+                  dc_fp_blank
+peak, gather      pk_blank         The record's BLANK field
+intf, axi_wr      iw_req_*,        Mask write requests of two beats, one a look
+                  iw_data_*,
+                  iw_ack
+intf, regs        blank_count      Blanked pairs, sampled at job end
 ================  ===============  =================================================
 
 
@@ -546,7 +584,7 @@ Verification
 
 The block is checked from the specification by a transaction-level model that
 generates every top-level case and its expected memory image, by unit
-testbenches for regs, axi_rd, winsum, os and gather, by bound checkers that run
+testbenches for regs, axi_rd, axi_wr, winsum, os, gather, cmap and intf, by bound checkers that run
 in every simulation, and by the proofs below. How the cases map onto the
 features is in ``doc/verification_plan.rst``.
 
@@ -584,11 +622,14 @@ simulator checks it at full size.
        its own filled window, a finished frame leaves every slot free
      - Unbounded, k-induction of depth 4
      - 8 slots, any legal job with 1 to 4 looks, R up to 16, D up to 12,
-       W up to 3, clear, restart and unwind at any time
+       W up to 3, blanking on or off (every fill a read-back with it on),
+       clear, restart and unwind at any time
      - 78 s
    * - formal-ctl
      - Every job ends within the bound of the interface specification
-       (section Job-end bound), for DONE, CONFIG, BUS, ABORTED and TIMEOUT
+       (section Job-end bound), for DONE, CONFIG, BUS, ABORTED and TIMEOUT,
+       with blanking on or off (two passes, column tests that end within
+       T\ :sub:`test` of the last map row ack of pass 1)
      - Unbounded, k-induction of depth 4 (depth 3 for DONE)
      - MAX_RANGE 4, MAX_DOPPLER 3, copy of 32 and 81 entries, free clutter
        mode, shift and bases, C = 2, A = 4, E = 4 and a drain of 4 cycles;
@@ -597,12 +638,14 @@ simulator checks it at full size.
      - 135 s
    * - formal-winsum
      - Each running sum of one look equals the recomputed window sum, with
-       guard exclusion, edge counts and censoring
+       guard exclusion, edge counts, censoring and blanked cells left out
      - Unbounded, PDR
-     - Tr up to 2, Gr up to 1, R up to 8, 2-bit cells
+     - Tr up to 2, Gr up to 1, R up to 8, 2-bit cells, a free blank flag per
+       column
      - 359 s
    * - formal-os
-     - The sorted window stays sorted and holds exactly the window's cells
+     - The sorted window stays sorted and holds exactly the window's
+       unblanked cells
      - Unbounded, k-induction of depth 3
      - 9 slots (Tr up to 3, Gr up to 1), 3-bit values
      - 18 s

@@ -9,9 +9,10 @@ below is one failing case that was found, with the fix that went into the plan
 or the specification and the test or run that covers it. Rows 1 to 12 come from
 the plan review, rows 13 to 16 from the second review, and rows 17 to 21 from
 the review of the clutter map and two-dimensional OS plans, which a reviewer
-with no part in them worked through where they meet the released design. The
-last column names the test, measurement or proof that covers each row, and all
-of them run in CI.
+with no part in them worked through where they meet the released design. Rows
+22 to 26 come from the same kind of review of the interference blanking plan.
+The last column names the test, measurement or proof that covers each row, and
+all of them run in CI.
 
 .. list-table::
    :header-rows: 1
@@ -238,3 +239,58 @@ of them run in CI.
        K = 12 and 14); the edge jobs of test-os (Tr = 6, Td = 2, K = 12 and
        14) against a sorted union; the os checker's rank bound on Z and the
        CMLD2D sum; proof formal-os (the split at small size)
+
+   * - 22
+     - Blanking lowered k to the number of unblanked looks. A two-look AND job
+       whose per-look row is set for 1e-2 (1e-4 fused) then declared on look 0
+       alone at 1e-2 in every column where look 1 was blanked, about 51 false
+       alarms in 20 columns against 13 expected over the whole map.
+     - High
+     - A blanked look counts as not declaring and FUSE_K is unchanged, so a
+       cell with fewer than k unblanked looks is never declared.
+     - Top-level cases bl_fuse_and_or, bl_fuse_2of4 and bl_fuse_false_alarms
+       against the model; the model test of the false-alarm count over blanked
+       columns; the decide checker (a blanked look never declares)
+
+   * - 23
+     - The column-sum RAM was only ever added into. A second job with the same
+       Absolute settings summed onto the first job's sums, blanked every column
+       and reported nothing, and the first job after reset summed onto unknown
+       RAM contents.
+     - High
+     - The first row of pass 1 writes its column sums instead of adding to
+       them.
+     - Top-level cases bl_back_to_back, bl_abort_pass1 (a blanking job after an
+       abort in pass 1) and bl_reset_pass1 (a blanking job right after reset,
+       from a random start state); test-intf
+
+   * - 24
+     - WCA indexes its table by 64+n1-n2, which stops telling window shapes
+       apart once cells are blanked. WCA with four cells blanked on each side
+       read the interior entry and ran at 5.5e-4 for a design of 1e-4, and a
+       pooled OS look with no range cells still added m = 1 and an undefined Z.
+     - Medium
+     - With blanking on, WCA is a config error, and pooled fusion is allowed
+       with CA and CC only.
+     - Top-level cases bl_config (every refused combination) and
+       bl_pooled_ca_cc against the model
+
+   * - 25
+     - A blanked neighbour column entered the filter and the offsets as power
+       0, or as the sum over a different set of looks, which moved the range
+       offset of a centred target by up to half a bin.
+     - Medium
+     - The filter and the offsets use the fused power over the looks unblanked
+       in the CUT's column, and a range neighbour whose column has a different
+       set of blanked looks is ignored like one outside the map.
+     - Top-level cases bl_neighbours_one_look and bl_neighbours_two_looks
+       (offsets against the double model); the peak checker
+
+   * - 26
+     - Clutter-map Init wrote the interference of blanked cells into C, which
+       desensitised those cells for some 70 frames.
+     - Medium
+     - Init writes a blanked cell as 0, and Learn, Detect and Alone keep its
+       level.
+     - Top-level case bl_cmap_init_detect (an Init frame with blanking, then
+       Detect frames); test-cmap; the cmap checker

@@ -394,8 +394,9 @@ Code  Status     Meaning
 ====  =========  ===================================================================
 
 BLANK is set when the job's interference tests have completed (IMODE not
-Off), and NBLANK then counts the pairs (l, r) with l < L and r < R whose flag
-is set. Otherwise both are 0. For a CONFIG result RECORDS, OVF and SAT are 0. For BUS, TIMEOUT and ABORTED
+Off), whatever the end status, and NBLANK then counts the pairs (l, r) with
+l < L and r < R whose flag is set. A job that ends before its tests have
+completed, and a job with IMODE Off, report both as 0. For a CONFIG result RECORDS, OVF and SAT are 0. For BUS, TIMEOUT and ABORTED
 they show the counts reached when the job ended, so RECORDS is at most the
 count the job would have reached as DONE and SAT at most its full count. These
 counts depend on timing and are for information only. A job that does not end
@@ -960,8 +961,10 @@ the index 64+n1-n2 would no longer tell window shapes apart, so WCA with
 blanking is a config error, and pooled fusion with blanking is allowed with CA
 and CC only, whose thresholds depend on the total count alone.
 
-SNR uses the participating looks as before. A blanked look never declares, so
-it never participates under k-of-L, and a pooled detection has no blanked look.
+SNR uses the participating looks as before, with the counts n1+n2 and sums
+U+V+A+B of `SNR`_ taken without the blanked cells, as for the estimators. A
+blanked look never declares, so it never participates under k-of-L, and a
+pooled detection has no blanked look.
 With IMODE = Off every result, record, map and clutter word is exactly that of a
 job without this feature.
 
@@ -1151,8 +1154,8 @@ tested, written and acknowledged within E. The formula is unchanged.
 
 With IMODE not Off the read-back runs of pass 2 replace the 2WL of the
 formula by (D+2W)L, the acks awaited before pass 2 are all LD of pass 1, and
-the column tests and mask writes add T\ :sub:`test` = LR + 16 cycles before
-the first read-back of pass 2:
+the column tests end within T\ :sub:`test` = LR + 26 cycles of the last word
+of pass 1:
 
   T\ :sub:`done` = 4 + T\ :sub:`copy` + (C+1)(N\ :sub:`cube` + (D+2W)L) +
   (A+1) L D + T\ :sub:`test` + E + 3
@@ -1167,7 +1170,9 @@ by cycle 4 + 131 + 30 + 20 + 4 + 3 = 192. With B = 1,000,000 and Δ = 500 a
 stalled job of any size ends TIMEOUT by cycle 1,000,503.
 
 ``make formal`` proves these bounds for the sequencer at R <= 4 and D <= 3 with
-C = 2, A = 4, E = 4 and Δ = 4, with the copy lengths cut to 32 and 64 entries.
+C = 2, A = 4, E = 4 and Δ = 4, with the copy lengths cut to 32 and 64 entries,
+in blanking jobs with column tests that end within T\ :sub:`test` of the last
+map row ack of pass 1, which follows the last word.
 
 Queue halt and abort
 --------------------

@@ -295,6 +295,57 @@ feature of the interface specification. Every case also runs every checker in
      -
      - c_cm_fifo_wait, c_cm_stage_full, c_fork_rowbuf_alone,
        c_fork_map_alone
+   * - Interference tests: Absolute and Cross with one, two and four looks,
+       flags known by construction, every column blanked, mask bytes
+     - bl_abs_one_look, bl_abs_two_looks, bl_abs_four_looks,
+       bl_cross_two_looks, bl_cross_four_looks, bl_raise_3db (3 dB over 16
+       columns of one look at Ti = 1.5, exactly those columns blanked),
+       bl_all_columns (Ti = 0), bl_off_equal (blanking on with no column
+       blanked gives the records of IMODE Off)
+     - test-intf
+     -
+     - c_blank_absolute_done, c_blank_cross_done, c_blank_every_column,
+       c_blank_no_column
+   * - Blanked cells in the windows and estimators
+     - bl_edges (blanked columns at r = 0, R-1 and in targets' range windows),
+       bl_est_ca_go_so, bl_est_cc, bl_est_os_cmld, bl_est_2d
+     - test-winsum, test-os
+     - formal-winsum, formal-os
+     -
+   * - Fusion with blanked looks (review finding 22) and pooled CA and CC
+       (finding 24)
+     - bl_fuse_and_or, bl_fuse_2of4, bl_fuse_false_alarms (false alarms over
+       the blanked columns), bl_pooled_ca_cc
+     -
+     -
+     - c_blank_look_gated, c_blank_pooled_suppressed
+   * - Filter and offsets next to blanked columns (finding 25), record BLANK
+     - bl_neighbours_one_look, bl_neighbours_two_looks (offsets against the
+       double model)
+     - test-gather
+     -
+     - c_blank_neighbour_differs, c_blank_record
+   * - Clutter map with blanking (finding 26)
+     - bl_cmap_init_detect (Init with blanking, then Detect frames)
+     - test-cmap
+     -
+     -
+   * - Two passes, config checks and job sequences (finding 23)
+     - bl_config (every refused combination, alone and together),
+       bl_back_to_back, bl_off_on, bl_rate (pass-2 cycles a row)
+     - test-intf
+     - formal-ctl, formal-rowbuf
+     - c_cfg_imode, c_cfg_icross, c_cfg_iest_wca, c_cfg_iest_pooled,
+       c_cfg_ialign
+   * - Errors, abort, watchdog and reset in each pass and between them
+     - bl_err_map_write, bl_err_readback, bl_err_mask_write,
+       bl_abort_pass1, bl_abort_between, bl_abort_pass2, bl_watchdog_phases,
+       bl_reset_pass1, bl_reset_pass2 (each followed by a blanking job that
+       ends DONE and is compared)
+     - test-intf, test-axi_wr
+     -
+     - c_error_pass1, c_error_between, c_error_pass2, c_error_mask_write,
+       c_abort_*, c_timeout_*
 
 The random seeds are drawn by ``dv/model/gen_random.py`` from the seed lists in
 ``dv/tests/cases/random``. Each seed is a whole case of several jobs queued back
@@ -399,8 +450,10 @@ section of ``doc/architecture.rst``.
 Cover points
 ============
 
-The cover points are cover properties and one covergroup in the bound checker
-``rtl/checkers/anm_cover_chk.sv``, which every top-level run carries. Verilator
+The cover points are cover properties and one covergroup in the bound checkers
+``rtl/checkers/anm_cover_chk.sv`` and ``rtl/checkers/anm_blank_cover_chk.sv``,
+which every top-level run carries, and the cover properties of the clutter map
+and os checkers. Verilator
 counts them with ``--coverage-user``, and ``make coverage`` reads the counts from
 the coverage data. Each one must be hit at least once, unless it is listed by
 name in ``dv/tests/known_issues.tsv`` with the reason it is not hit yet.
@@ -477,6 +530,27 @@ c_os_above_low, c_os_above_high        A 2D CUT within Tr+Gr cells of the low
 c_os_below_low, c_os_below_high        A 2D CUT near either edge takes no range
                                        word, so its split test reads rank 0
                                        as minus infinity
+c_blank_absolute_done,                 A DONE job with IMODE Absolute or Cross
+c_blank_cross_done
+c_blank_every_column,                  A DONE blanking job with every (look,
+c_blank_no_column                      column) pair blanked, or none
+c_error_pass1, c_error_between,        An AXI error response in pass 1, between
+c_error_pass2                          the passes or in pass 2
+c_error_mask_write                     An error response to a mask write
+c_abort_pass1, c_abort_between,        An ABORT in pass 1, between the passes
+c_abort_pass2                          or in pass 2
+c_timeout_pass1, c_timeout_between,    A watchdog expiry in pass 1, between the
+c_timeout_pass2                        passes or in pass 2
+c_cfg_imode, c_cfg_icross,             A CONFIG job end with that CFG_ERR bit,
+c_cfg_iest_wca, c_cfg_iest_pooled,     IEST once for WCA and once for a pooled
+c_cfg_ialign                           job with another estimator
+c_blank_look_gated                     A k-of-L cell with a blanked look and a
+                                       declaring one
+c_blank_pooled_suppressed              A pooled cell in a column with a blanked
+                                       look
+c_blank_neighbour_differs              A declared cell with the filter on whose
+                                       left neighbour column has another set
+c_blank_record                         A record with a non-zero BLANK field
 =====================================  ==========================================
 
 EXOKAY, which the block treats as an error too, is injected by err_exokay and

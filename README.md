@@ -6,27 +6,29 @@ channel power into a 32-bit map word, runs a two-dimensional CFAR with nine
 noise estimators and fusion across looks at one cell a cycle, and writes power
 maps, 32-byte detection records and per-look channel snapshots. A clutter map
 in memory keeps each cell's average power over earlier frames and adds a
-clutter-map test to the spatial one. Software drives it through an APB4
-register file with a four-deep job queue.
+clutter-map test to the spatial one, and range columns raised by another
+radar's chirp can be found and blanked before the CFAR sees them. Software
+drives it through an APB4 register file with a four-deep job queue.
 
 ```
         APB                                           AXI read                AXI write
          |                                              |  ^                      ^
        regs <--> ctl ------ fill and read-back runs --> axi_rd                 axi_wr
-                                                  ID0 |  ID1 |  ID2 |         ^   ^   ^
-                                                      |      |      v         |   |   |
-                     map read-back beats              |      |     cmap ------+   |   |
-             rowbuf <---------------------------------+      |     ^  |           |   |
-               ^   \                                         |     |  | clutter   |   |
-               |    scan columns -> winsum ------------------|-----+  | tests     |   |
-               |                \          \                 |        v           |   |
-               |                 \          +------------------> decide -> peak   |   |
-               |                  \--> os -------------------|----^         |     |   |
-               |                                             +-----> gather <+----+   |
-               |                                                                      |
-               +----------------------------------- integ <--- cube beats (ID0)       |
-                                                      |                               |
-                                                      +------------ map words --------+
+                                                  ID0 |  ID1 |  ID2 |         ^   ^   ^   ^
+                                                      |      |      v         |   |   |   |
+                     map read-back beats              |      |     cmap ------+   |   |   |
+             rowbuf <---------------------------------+      |     ^  |           |   |   |
+               ^ ^ \                                         |     |  | clutter   |   |   |
+               | |  scan columns -> winsum ------------------|-----+  | tests     |   |   |
+               | |              \          \                 |        v           |   |   |
+               | |               \          +------------------> decide -> peak   |   |   |
+               | |                \--> os -------------------|----^         |     |   |   |
+               | |                                           +-----> gather <+----+   |   |
+               | +--- column flags --- intf ------------------------- mask -----------+   |
+               |                        ^                                                 |
+               +--------------------- integ <--- cube beats (ID0)                         |
+                                        |                                                 |
+                                        +------------------- map words -------------------+
 ```
 
 ## Features
@@ -52,6 +54,12 @@ register file with a four-deep job queue.
   memory, five modes (Off, Init, Learn, Detect, Alone) with a weight of 2^-s
   for s from 1 to 8, a per-look and a pooled clutter test, exact updates in
   place or into a separate map, and prefetch through a third read ID.
+- Interference detection with cell blanking: a clipped 40-bit column sum per
+  look and range column, Absolute (against a per-look floor) and Cross
+  (against the other looks) tests on a UQ8.16 multiplier, a 512-bit mask a
+  look in memory, and a second pass that leaves the blanked cells out of the
+  windows, the decisions, the filter and the clutter update. A frame of two
+  looks at 512 x 256 with blanking ends in about 21 ms.
 - Error capture (SLVERR, DECERR and EXOKAY), abort, watchdog and unwinding:
   a job ends only once every AXI transaction it issued has completed.
 
@@ -59,23 +67,21 @@ The interface specification is `doc/interface.rst`, the design is explained in
 `doc/architecture.rst`, and `doc/design_review.rst` keeps the review findings
 with the tests that cover them. Software includes `sw/anm_cfar_regs.h`.
 
-## Release 1.2.1
+## Release 1.3
 
-This revision is release 1.2.1, release 1.2 with two fixes. The write master
-now presents W beats from the cycle it presents their AW, where it used to
-wait for AWREADY, which would hang against a slave that holds AWREADY until it
-sees W (AXI4 allows that slave). The clutter update now takes the high half of
-its 64-bit sum a stage after the low half, so synthesis of the whole design
-meets the clock. Release 1.2 added the two-dimensional OS and CMLD estimators
-to release 1.1, which added the clutter-map CFAR to release 1.0.
-
-This revision changes only the test flow, to shorten CI. `make test` now
-runs every top-level case once, under Verilator from a random start state
-with coverage on, and runs the cases where an unknown value is most likely to
-hide (resets, aborts, watchdogs, bus and config errors, requests that meet,
-and one case for each estimator and clutter mode) also in the simulator from
-unknown state. `make test-full`, a release check, runs every case in both.
-The RTL is that of release 1.2.1.
+This revision is release 1.3. It adds interference detection with cell
+blanking to release 1.2.1. A chirp from another radar raises the floor of
+whole range columns of one look. A job can now test every range column of
+every look on its clipped column sum, against a calibrated floor (Absolute)
+or against the other looks (Cross), and blank the columns that fail. A
+blanking job runs in two passes: the first integrates the cube and writes the
+maps while a new unit, `anm_intf`, sums the columns, then the tests run and a
+mask of the flags is written, and the second reads the maps back and runs the
+CFAR with the blanked cells left out of every estimator and of the decisions
+of their look. A job with blanking off runs exactly as in release 1.2.1.
+Release 1.2.1 changed the test flow of release 1.2, which added the
+two-dimensional OS and CMLD estimators to release 1.1 (the clutter-map CFAR)
+and release 1.0.
 
 Every feature of the interface specification is built and runs at the top
 level, and CI runs lint, elaboration, the tests, coverage, the proofs and the
@@ -126,7 +132,7 @@ summarizes them.
 | `make synth`, `make synth-units` | Synthesis of the whole design, or of each unit, at the slow corner |
 | `make gate` | One top-level case on the synthesized full-size netlist from unknown state, with the reset checks |
 | `make random-long` | The long constrained-random regression, run before a release |
-| `make test-full-frame` | One frame at the full size of the shipped build, run before a release |
+| `make test-full-frame` | Two frames at the full size of the shipped build, one look without blanking and two looks with it, run before a release |
 | `make formal-axi_rd-wide` | The read-master proof at eight outstanding bursts |
 
 ### Where the cases run
