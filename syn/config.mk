@@ -43,15 +43,16 @@ export PLACE_DENSITY ?= 0.60
 # anm_gather the four register files of the detection queue have pins inside
 # the span of their own supply rails, and at 40% the router left spacing
 # faults at two of them. At 35% it routed them clean until the record grew its
-# BLANK field, after which 405 faults were left at one macro edge, so it now
-# gets 30%. anm_ctl is small but
+# BLANK field, after which 405 faults were left at one macro edge. At 30% two
+# end-of-line faults on M5 were left, at 25% and at 30% with a halo of 5 um the
+# macro edge faults came back, and at 31% it routes clean. anm_ctl is small but
 # takes the whole job word, about 1,600 pins, which do not fit around a
 # square core at 40%.
 ifeq ($(DESIGN_NAME),anm_regs)
   export CORE_UTILIZATION = 30
 endif
 ifeq ($(DESIGN_NAME),anm_gather)
-  export CORE_UTILIZATION = 30
+  export CORE_UTILIZATION = 31
 endif
 ifeq ($(DESIGN_NAME),anm_ctl)
   export CORE_UTILIZATION = 20
