@@ -332,14 +332,15 @@ feature of the interface specification. Every case also runs every checker in
      -
    * - Two passes, config checks and job sequences (finding 23)
      - bl_config (every refused combination, alone and together),
-       bl_back_to_back, bl_off_on, bl_rate (pass-2 cycles a row)
+       bl_back_to_back, bl_off_on, bl_after_off_slow_acks (pass 2 waits
+       for late pass-1 acks after an Off job), bl_rate (pass-2 cycles a row)
      - test-intf
      - formal-ctl, formal-rowbuf
      - c_cfg_imode, c_cfg_icross, c_cfg_iest_wca, c_cfg_iest_pooled,
        c_cfg_ialign
    * - Errors, abort, watchdog and reset in each pass and between them
      - bl_err_map_write, bl_err_readback, bl_err_mask_write,
-       bl_abort_pass1, bl_abort_between, bl_abort_pass2, bl_watchdog_phases,
+       bl_err_between (an error that lands after the tests), bl_abort_pass1, bl_abort_between, bl_abort_pass2, bl_watchdog_phases,
        bl_reset_pass1, bl_reset_pass2 (each followed by a blanking job that
        ends DONE and is compared)
      - test-intf, test-axi_wr
@@ -609,6 +610,14 @@ M55        Lines changed by the two-stage clutter update sum
            (``--draw axi_wr,cmap_update --control 1 --datapath 1 --seed 17``);
            the only changed control line of the write master is a
            declaration, so no control row could be drawn
+M56-M67    Lines new or changed for interference blanking (6 control in
+           intf, rowbuf and ctl, 6 datapath in winsum, integ, os, decide and
+           intf_test), ``--changed-since`` the revision of release 1.2.1
+           with seed 1.3. M61 survived its first run, because no case queued
+           a blanking job right behind an Off job while map write responses
+           were late, and is killed by ``bl_after_off_slow_acks``, added for
+           it. M64 is proved equivalent, since the tap of the blank delay line
+           it changes is not read.
 =========  ==============================================================
 
 A row that survives must be waived with its reason or proved equivalent by

@@ -204,40 +204,47 @@ equal to its RTL.
 
 | Unit | Size | Cells | RAM macros | Area | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
-| `anm_os` | `MAX_TR=4` | 206,175 | 0 | 28,293 | +724.0 | +32.5 | +1786.7 | +8.6 |
-| `anm_winsum` | full | 151,655 | 0 | 20,976 | +630.8 | +26.5 | +1888.4 | +5.4 |
-| `anm_decide` | full | 100,215 | 1 | 17,984 | +460.9 | +17.0 | +1457.2 | +8.4 |
-| `anm_cmap` | full | 48,978 | 32 | 14,330 | +742.7 | +16.9 | +1709.3 | +5.3 |
-| `anm_rowbuf` | full | 48,464 | 24 | 73,970 | +1457.9 | +33.0 | +1625.1 | +13.4 |
-| `anm_regs` | full | 33,442 | 2 | 11,602 | +826.2 | +26.2 | +1343.3 | +10.5 |
-| `anm_peak` | full | 31,216 | 0 | 4,377 | +960.3 | +33.3 | +1752.7 | +8.0 |
-| `anm_axi_wr` | full | 24,938 | 13 | 6,476 | +1395.4 | +25.6 | +1720.3 | +10.5 |
+| `anm_os` | `MAX_TR=4` | 201,601 | 0 | 28,300 | +565.8 | +10.1 | +1740.8 | +6.3 |
+| `anm_winsum` | full | 150,916 | 0 | 21,100 | +705.7 | +15.4 | +1850.7 | +8.4 |
+| `anm_decide` | full | 103,973 | 1 | 18,482 | +396.5 | +35.7 | +1432.4 | +7.7 |
+| `anm_cmap` | full | 49,099 | 32 | 14,358 | +733.5 | +18.6 | +1678.7 | +8.4 |
+| `anm_rowbuf` | full | 46,722 | 24 | 73,621 | +1469.7 | +17.2 | +1681.0 | +6.2 |
+| `anm_regs` | full | 39,171 | 2 | 12,413 | +536.2 | +39.8 | +1194.7 | +11.1 |
+| `anm_intf` | full | 36,121 | 2 | 10,793 | +664.6 | +22.1 | +1244.2 | +8.5 |
+| `anm_peak` | full | 31,233 | 0 | 4,377 | +980.5 | +29.7 | +1858.0 | +8.7 |
+| `anm_axi_wr` | full | 29,703 | 13 | 7,192 | +1459.1 | +20.8 | +1700.6 | +8.8 |
 | `anm_axi_rd` | full | 23,397 | 4 | 11,959 | +1387.3 | +23.0 | +1661.6 | +6.3 |
-| `anm_gather` | full | 11,106 | 4 | 2,737 | +700.3 | +23.5 | +1696.0 | +9.9 |
-| `anm_integ` | full | 10,431 | 0 | 1,361 | +697.4 | +30.5 | +1733.1 | +11.1 |
-| `anm_ctl` | full | 4,821 | 0 | 590 | +253.6 | +28.3 | +1356.6 | +8.4 |
+| `anm_gather` | full | 11,535 | 4 | 2,796 | +659.0 | +24.6 | +1647.9 | +10.3 |
+| `anm_integ` | full | 10,462 | 0 | 1,361 | +699.5 | +32.4 | +1704.5 | +11.4 |
+| `anm_ctl` | full | 4,851 | 0 | 598 | +243.3 | +27.0 | +1351.3 | +9.2 |
 
-Hold is repaired to a margin of 10 ps, but after detailed routing eight units
-keep less than that at the fast corner (`anm_cmap` +5.3 ps, `anm_winsum`
-+5.4 ps, `anm_axi_rd` +6.3 ps, `anm_peak` +8.0 ps, `anm_ctl` and `anm_decide`
-+8.4 ps, `anm_os` +8.6 ps, `anm_gather` +9.9 ps); none is negative.
-`anm_cmap` and `anm_axi_wr` were laid out again for this revision, because
-their RTL changed; the other rows come from the layouts of release 1.2, whose
-RTL is unchanged.
-`anm_ctl` is laid out at 20% utilization, because it takes the whole job word
-and its pins do not fit around a smaller core.
+Hold is repaired to a margin of 10 ps, but after detailed routing ten units
+keep less than that at the fast corner (`anm_rowbuf` +6.2 ps, `anm_os` and
+`anm_axi_rd` +6.3 ps, `anm_decide` +7.7 ps, `anm_winsum` and `anm_cmap`
++8.4 ps, `anm_intf` +8.5 ps, `anm_peak` +8.7 ps, `anm_axi_wr` +8.8 ps,
+`anm_ctl` +9.2 ps); none is negative. Every unit but `anm_axi_rd` changed for
+release 1.3 and was laid out again with `make pnr-unit` on its final RTL;
+the `anm_axi_rd` row comes from the layout of release 1.2, whose RTL is
+unchanged. `anm_ctl` is laid out at 20% utilization, because it takes the
+whole job word and its pins do not fit around a smaller core. `anm_gather`
+closed at 31% utilization. At 35% it left 405 spacing faults at a register
+file edge, at 30% two end-of-line faults, and at 25% and at 30% with a 5 um
+macro halo (1,153 faults) the register file edge faults came back.
 
 `anm_os` is laid out at `MAX_TR=4` in `make pnr`. The Doppler sort and split
 select of the 2D estimators do not shrink with `MAX_TR`, so the reduced unit
-is now 206,175 routed cells. At full size it was laid out once with
-`make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=`: 438,711 cells, 58,989 um^2,
-WC setup +593.5 ps and hold +33.8 ps, BC setup +1660.7 ps and hold +6.6 ps,
-0 DRC, 0 unrouted nets, equivalence proved, in 35 minutes on eight cores.
-Unit synthesis at full size (`make synth-unit UNIT=anm_os`) gives 393,203
-cells and 54,775 um^2 against 152,144 cells and 24,199 um^2 in release 1.1,
-with +146 ps of slack. `anm_winsum`, `anm_decide` and `anm_cmap` are above
-40,000 cells too but have no size parameter, so they are laid out at full size
-as units of their own. No layout of the whole top was run.
+is 201,601 routed cells. At full size it was laid out once for release 1.2
+with `make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=`: 438,711 cells,
+58,989 um^2, WC setup +593.5 ps and hold +33.8 ps, BC setup +1660.7 ps and
+hold +6.6 ps, 0 DRC, 0 unrouted nets, equivalence proved, in 35 minutes on
+eight cores. That layout was not run again for the blanking counts of
+release 1.3. Unit synthesis of the release 1.3 unit at full size
+(`make synth-unit UNIT=anm_os`) gives 393,257 cells, 55,020 um^2 and +152.8 ps
+of slack on the timed netlist (+97 ps by the layout estimate), against
+393,203 cells and +146 ps in release 1.2. `anm_winsum`, `anm_decide` and
+`anm_cmap` are above 40,000 cells too but have no size parameter, so they are
+laid out at full size as units of their own. No layout of the whole top was
+run.
 
 ## Known issues
 
@@ -248,13 +255,19 @@ as units of their own. No layout of the whole top was run.
 | The split select is proved at four Doppler words with the arm rotation left out; its 17 positions at full size are checked in simulation only | The os unit testbench compares every cell against a sorted union, the os checker bounds Z and the CMLD2D sum on every cell of every run, and every split position is a cover point |
 | Four looks at R = 512 with the largest window run only in the release case `dir_wide_os2d_full` (`make release-dir_wide_os2d_full`), not in CI | That case takes about 2.3 million cycles. In CI `dir_wide_os2d` runs OS2D on one look at R = 512 and CMLD2D on four pooled looks at R = 73, and `est2d_looks_fusion` runs every look count under both fusions at small windows |
 | In `est2d_thesis` the OS and CMLD jobs keep N = 16 with Tr = 8, while the 2D jobs have Tr = 4 and Td = 4 | OS and CMLD refuse K = 12 with Tr = 4, because their K is limited to 2*Tr |
-| Hold at the fast corner after routing is below the 10 ps repair margin in eight units (lowest `anm_cmap` +5.3 ps and `anm_winsum` +5.4 ps, see the layout table) and in the full-size `anm_os` (+6.6 ps) | None is negative; detailed routing moves the repaired paths after the repair |
+| Hold at the fast corner after routing is below the 10 ps repair margin in ten units (lowest `anm_rowbuf` +6.2 ps and `anm_os` +6.3 ps, see the layout table) and in the full-size `anm_os` of release 1.2 (+6.6 ps) | None is negative; detailed routing moves the repaired paths after the repair |
 | The read-master proof is unbounded at 4 and at 8 outstanding bursts, not at the shipped 16, and the proof at 8 (`make formal-axi_rd-wide`) now takes 537 s of its 900 s limit | At 16 the induction step did not finish within 45 minutes; the cover reaches 16 outstanding with all three clients delivering, and the bound checker runs at 16 in every simulation |
 | The DONE bound of the sequencer is proved against fixed response times (C = 2, A = 4, E = 4 and a drain of 4 cycles) | Other response times, clutter traffic included, are checked against the same formula by the sequencer's checker in simulation only |
 | The row-buffer proof tracks slot ownership, not the data in the slots | Data through the row buffer is checked by the top-level cases |
 | In the random regression the read latency is fixed within a job and changes only between steps, and the CI jobs write about 1.7 records each; clutter Detect jobs in the CI seeds give few records | The memory model sets latency per case; the long regression writes more records a job, every clutter word of every job is compared, and the directed `cm_*` cases check Detect decisions |
 | The clutter checker proves that `cm_room` never rises early, not that it rises as soon as it could | A late `cm_room` only slows the scan; the Detect throughput case measures the rate |
 | CI takes 61 minutes pinned to two cores, against the limit of 45 minutes and the aim of about 30 minutes | On two cores CI is bound by CPU time: both cores are busy for 98 to 99% of the test, proof and planted-fault steps. In the measured run the test step took 4,274 s of CPU time, about 2,800 s of it in the 126 top-level Verilator runs and about 730 s in the 51 simulator runs from unknown state; the proofs took 800 s and the planted faults 1,950 s, of which the two surviving rows M06 and M47 must run their whole case lists. Profiling puts about 45% of a Verilator run in `anm_os`, whose sorted windows, rank select and sorting networks are evaluated every cycle in every case, and about 11% in the bound checkers, spread thinly. Two attempts in this revision: first every top-level case ran once under Verilator and the simulator runs were cut to the listed cases (69 min on a busy machine); then the unit testbenches' Verilator builds moved to `make test-full`, the Verilator builds split their functions and leave run-once code unoptimized, the longest cases and proofs start first, and the planted-fault copies share one set of generated cases (61 min). Verilator options that were tried (loop unrolling, -O2, -O3, -Os) gained nothing measurable, and a reduced-size build (`MAX_RANGE=64`, `MAX_DOPPLER=16`) ran 1 to 8% faster, less than its own build would cost. Earlier attempts: release 1.1 generated each case once, cached the simulator's compile and stopped each planted fault at its first kill; release 1.2.1 built the Verilator models at -O1 |
+| The blanking proofs cover the running sums of one winsum look engine and the os sorted window; the per-look blank counts, n and k' of `anm_os`, the CUT column's set and the masked fused powers of `anm_winsum` are checked by assertions and tests only | The bound checkers of both units assert those paths in every run, and the winsum and os unit testbenches compare every bundle with their own sums and sorts over random blank flags |
+| The DONE bound of a blanking job is proved with the column tests assumed to end within T_test = LR + 26 cycles of the last map row ack of pass 1 | The interference unit ends its tests within R + 26 cycles of the last word of pass 1, which comes before that ack, and the sequencer's bound checker asserts the assumption in every simulation |
+| `bl_raise_3db`, the Cross cases and the counts pinned in `bl_fuse_false_alarms` hold for their seeds: at Ti = 1.5 noise alone can flag a column or leave a raised one unflagged | Every case compares the flags, mask and records with the model; the flags are also checked against the raised columns where the case says so, and generation fails if they differ |
+| The "between the passes" placement of an abort, a watchdog expiry or an error is judged from the ports: after the last map write of pass 1 was issued and before the first read-back, not while the column tests are known to run | The blanking cover points count where each stop lands from the block's own signals (the end of the tests and the first read-back command) (`c_abort_between`, `c_timeout_between`, `c_error_between`), and all are hit |
+| The cases of review finding 23 (sums left from an earlier job, an abort or reset) see a stale sum only where it pushes a column over its threshold | The job before each of them has most or all columns raised; the intf unit testbench also starts from random RAM contents and checks every sum |
+| `anm_gather` routes clean at 31% utilization only (35%, 30% and 25% left spacing faults at its register files) | The layout of that unit is sensitive to where its four register files land; the utilization is set for it alone in `syn/config.mk` |
 | The gate-level run is zero-delay and samples the outputs once a cycle | Timing is left to the layout's static analysis |
 | The case generator treats a clutter map buffer as known in full once a job that ends DONE has written it, and takes an interrupted job as having written all of its output map | A later job that reads a partly written map would be compared against wrong expected words and fail. The error, abort and reset cases give each interrupted job a map of its own, so none reads such a map |
 | The case step that reads a result does not clear `IRQ_STATUS`, so a later wait for the interrupt in the same case returns at once if a JOB_END is still set | A check that then runs early fails rather than passes. The clutter error, abort and reset cases clear `IRQ_STATUS` after each DONE job |
