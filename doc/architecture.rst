@@ -611,7 +611,7 @@ simulator checks it at full size.
      - Three clients, 4 outstanding bursts, pools of 8 and 4 beats, bursts of
        up to 4 beats (2 for the clutter client), runs of 1 to 7 beats; the
        cover reaches the limit with all three IDs outstanding
-     - 122 to 192 s
+     - 81 s
    * - formal-axi_rd-wide
      - The same
      - Unbounded, k-induction of depth 2
@@ -624,7 +624,7 @@ simulator checks it at full size.
      - 8 slots, any legal job with 1 to 4 looks, R up to 16, D up to 12,
        W up to 3, blanking on or off (every fill a read-back with it on),
        clear, restart and unwind at any time
-     - 78 s
+     - 6 s, reach checks up to 27 s
    * - formal-ctl
      - Every job ends within the bound of the interface specification
        (section Job-end bound), for DONE, CONFIG, BUS, ABORTED and TIMEOUT,
@@ -635,20 +635,20 @@ simulator checks it at full size.
        mode, shift and bases, C = 2, A = 4, E = 4 and a drain of 4 cycles;
        the k' entries and the OSK and EST checks also at range 65 and
        Doppler 17, where the k' remainder can reach its full width
-     - 135 s
+     - 128 s
    * - formal-winsum
      - Each running sum of one look equals the recomputed window sum, with
        guard exclusion, edge counts, censoring and blanked cells left out
      - Unbounded, PDR
      - Tr up to 2, Gr up to 1, R up to 8, 2-bit cells, a free blank flag per
        column
-     - 359 s
+     - 68 s
    * - formal-os
      - The sorted window stays sorted and holds exactly the window's
        unblanked cells
      - Unbounded, k-induction of depth 3
      - 9 slots (Tr up to 3, Gr up to 1), 3-bit values
-     - 18 s
+     - 22 s
    * - formal-os (select)
      - The Doppler sort feeding the select gives n, k' and the k'-th smallest
        of the union by counting (rank), and the sum of the k' smallest (sum);
@@ -658,12 +658,16 @@ simulator checks it at full size.
      - rank: 7 slots (Tr up to 2, Gr up to 1), 4 Doppler words (Td up to 2),
        3-bit words; sum: 5 slots, 2-bit words; network: 16 one-bit keys over
        six stages; the arm rotation is left out
-     - 139 s with the window proof
+     - up to 61 s each
 
-The times were taken with the proofs pinned to two cores of a machine that was
-busy with other work, so they are upper figures. ``make formal`` runs the
-proofs side by side and took 262 s in all on six cores of a busy machine
-(the release 1.1 set took 274 s on two cores). It starts formal-winsum
+The times in the table were taken with the proofs pinned to two cores of a
+machine that was busy with other work, so they are upper figures. For
+release 1.3 the whole ``make formal`` step of CI, pinned to two cores, took
+225 s wall and 430 s of CPU time, with these single runs among them:
+formal-winsum 68 s, formal-axi_rd 81 s, the os window proof 22 s and its
+select proofs up to 61 s each, the three sequencer proofs 114 to 128 s side by
+side, and formal-rowbuf 6 s with its three reach checks up to 27 s. Earlier
+sets took 262 s on six cores (release 1.2) and 274 s on two (release 1.1). It starts formal-winsum
 first, as its PDR run is the longest single process, and every proof shares
 make's job slots, so the rest fill the second core around it: pinned to two
 cores of a busy machine the set took 342 s wall and 669 s of CPU time,

@@ -168,6 +168,8 @@ random read-data stalls.
 | Integration rate, one cell a run, cells crossing 4 KB | `make test` (case throughput_cell_runs) | 7.04 | at least 6.8 |
 | Integration rate, one look at R = 512, D = 256 | `make test-full-frame` | 7.96 | at least 6.8 |
 | Integration rate, four looks in clutter Detect mode, packed rows | `make test` (case cm_throughput_detect) | 7.06 | at least 6.8 |
+| Frame time with blanking, two looks at R = 512, D = 256, W = 11 (Td = 8, Gd = 3), Absolute | `make test-full-frame` (case bl_frame_full) | pass, 6,578,104 cycles (20.6 ms at 320 MHz), 69,396 checks; generation 85 s, simulation 334 s on one thread of a busy machine | 9,600,000 cycles (30 ms at 320 MHz) |
+| Pass-2 time of a blanking frame at R = 32, two looks, 36 read-back rows | `make test` (case bl_rate) | 4,827 cycles, 134 cycles a row and look | within the case's bound of 18,740 (3R+Gr+Tr+64 a row and look, plus 2,000) |
 | False-alarm rate over 10^7 homogeneous cells, design 1e-4, N = 16, noise mean 2^10 | `make targets` (in `make test`) | CA +0.2%, GO +2.1%, SO -1.7%, OS -1.9% | within 10% |
 | OS2D false-alarm rate over 10^7 homogeneous cells, design 1e-4, N = 16 (Tr = Td = 4), K = 12, noise mean 2^10 | `make targets` | -0.8% of the OS closed form (9.92e-5 over 10,112,000 cells) | within 10% |
 | CA detection probability, Swerling 1, N = 16, 5 to 20 dB | `make targets` | largest difference 0.0013 | within 0.02 of the closed form |
@@ -175,19 +177,19 @@ random read-data stalls.
 | Clutter test false-alarm rate over 2x10^7 steady-state cell-frames, design 1e-4, noise mean 2^10 | `make targets` | s = 3: +2.0%, s = 5: +2.7% of Nitzberg's product | within 10% |
 | Clutter test detection probability, Swerling 1, 5 to 20 dB, s = 3 and 5 | `make targets` | largest difference 0.0034 | within 0.02 of the product at T/(1+S) |
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
-| Top-level cases | `make test` | 108 cases and 18 random seeds (210 random jobs, 44 of them with OS2D or CMLD2D) under Verilator from a random start state, all pass (611,596 checks); the 51 cases of `dv/tests/sim_ci.tsv` also in the simulator from unknown state, all pass (146,570 checks) | all pass |
-| Every top-level case in both simulators, and every unit testbench under Verilator too | `make test-full` | 19 of 19 targets pass: all 126 top-level runs in the simulator from unknown state (611,596 checks, the same count as under Verilator) and under Verilator, and the seven unit testbenches in both; 37 min 50 s pinned to four cores | all pass |
+| Top-level cases | `make test` | 143 cases and 18 random seeds (210 random jobs, 44 of them with OS2D or CMLD2D and 39 with blanking, 25 Absolute and 14 Cross) under Verilator from a random start state, all pass (700,266 checks); the 61 cases of `dv/tests/sim_ci.tsv` also in the simulator from unknown state, all pass (186,004 checks) | all pass |
+| Every top-level case in both simulators, and every unit testbench under Verilator too | `make test-full` | 21 of 21 targets pass: all 161 top-level runs in the simulator from unknown state (700,266 checks, the same count as under Verilator) and under Verilator, and the eight unit testbenches in both; 48 min with three jobs on six cores shared with the long regression and the layouts | all pass |
 | Largest window with four looks at R = 512 (OS2D 2-of-4, CMLD2D pooled) | `make release-dir_wide_os2d_full` | pass; generation 17 s, simulation 247 s on one thread | pass |
-| Constrained-random regression | `make random-long` | 100 of 100 seeds (1001 to 1100) pass on the RTL of release 1.2.1, 43 min on four cores (not run again for this revision, which changes no RTL and no case) | all pass |
+| Constrained-random regression | `make random-long` | 100 of 100 seeds (1001 to 1100) pass on the RTL of release 1.3, with blanking jobs drawn among the others; 49 min with two jobs on six busy cores | all pass |
 | Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,633 checks, 7.96 samples a cycle; 572 s with generation, on one thread of a busy machine | pass |
-| Line and branch coverage of `rtl/`, from the top-level Verilator runs of `make test` alone | `make coverage` | lines 100% (2,760 of 2,760), branches 100% (932 of 932), and 100% of lines and branches in every unit: regs 290/158, ctl 272/116, axi_rd 135/64, axi_wr 150/50, integ 108/50, rowbuf 190/64, winsum 223/90, os 233/80, decide 266/36, peak 395/20, gather 149/70, cmap 306/100, shared 43/34 (lines/branches), with 32 lines and 4 branches excluded for the reasons in `dv/coverage/exclusions.txt`; 194 of 194 cover points hit | 90% of each, every cover point hit |
-| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22`, `make mutant-equiv ID=M47` | 51 of 55 killed; M55, drawn from the changed clutter update sum, killed; M22 and M47 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table | every fault killed or proved equivalent, at most 2 waived |
-| Layout of every unit at 320 MHz | `make pnr`, `make pnr-unit` | 12 of 12 units routed, 0 DRC, 0 unrouted nets; worst setup +253.6 ps (`anm_ctl`, WC), worst hold +5.3 ps (`anm_cmap`, BC); `anm_cmap` and `anm_axi_wr` laid out again with `make pnr-unit` for this revision, the others in the `make pnr` of release 1.2 on the same RTL | every net routed, no DRC, no negative slack at WC and BC |
-| Layout of `anm_os` at full size (`MAX_TR=32`) | `make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` | 438,711 cells, 0 DRC, 0 unrouted nets, WC setup +593.5 ps, BC hold +6.6 ps, proved equal | as above |
-| Equivalence of each routed netlist with its RTL | `make pnr`, `make pnr-unit` | 12 of 12 proved | proved |
-| Whole design at the slow corner against 3,125 ps (777,560 cells, 209,987 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +55.3 ps on the timed netlist (`anm_winsum` arm sums), +5 ps on the layout estimate. Release 1.2 missed by 13.0 ps at the 64-bit sum of the clutter update, which synthesis had built as one ripple chain; the sum now takes its high half a stage after the low half, within the same three update stages | no negative slack |
-| Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (445 checks), every control output known in and after reset, 54 s | pass |
-| CI from a clean clone with an empty HOME, on two cores | `.ci/run` (`make ci`) pinned to two cores with `taskset`, `make test-full` running on four of the machine's other cores | 60 min 39 s wall, every step passes: lint 46 s, elab 2 s, test 2,157 s, coverage 6 s, formal 406 s, mutants-ci 984 s (release 1.2.1: 106 min 14 s) | within 45 minutes on two cores, and about 30 minutes as the aim |
+| Line and branch coverage of `rtl/`, from the top-level Verilator runs of `make test` alone | `make coverage` | lines 100% (3,078 of 3,078), branches 100% (1,064 of 1,064), and 100% of lines and branches in every unit: regs 316/180, ctl 278/120, axi_rd 135/64, axi_wr 173/52, integ 110/50, rowbuf 193/68, winsum 243/96, os 266/94, decide 291/36, peak 397/20, gather 150/70, cmap 312/104, intf 171/76, shared 43/34 (lines/branches), with 32 lines and 4 branches excluded for the reasons in `dv/coverage/exclusions.txt`; 219 of 219 cover points hit | 90% of each, every cover point hit |
+| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22`, `ID=M47`, `ID=M64` | 62 of 67 killed; M22, M47 and M64 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table. Of the 12 rows M56 to M67 drawn from the lines new or changed for blanking, 11 are killed (M61 by `bl_after_off_slow_acks`, which was added for it) and M64 is proved equivalent | every fault killed or proved equivalent, at most 2 waived |
+| Layout of every unit at 320 MHz | `make pnr`, `make pnr-unit` | 13 of 13 units routed, 0 DRC, 0 unrouted nets; worst setup +243.3 ps (`anm_ctl`, WC), worst hold +6.2 ps (`anm_rowbuf`, BC); every unit but `anm_axi_rd` laid out again for release 1.3 with `make pnr-unit`, `anm_axi_rd` in the `make pnr` of release 1.2 on the same RTL | every net routed, no DRC, no negative slack at WC and BC |
+| Layout of `anm_os` at full size (`MAX_TR=32`), release 1.2 RTL | `make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` | 438,711 cells, 0 DRC, 0 unrouted nets, WC setup +593.5 ps, BC hold +6.6 ps, proved equal; not run again for release 1.3, whose os synthesizes at full size with +152.8 ps (`make synth-unit UNIT=anm_os`) | as above |
+| Equivalence of each routed netlist with its RTL | `make pnr`, `make pnr-unit` | 13 of 13 proved | proved |
+| Whole design at the slow corner against 3,125 ps (821,146 cells, 222,354 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +72.5 ps on the timed netlist (`anm_decide` SNR noise sum), +109 ps on the layout estimate (release 1.2.1: +55.3 ps and 777,560 cells) | no negative slack |
+| Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (454 checks), every control output known in and after reset, 20 s | pass |
+| CI from a clean clone with an empty HOME, on two cores | `.ci/run` (`make ci`) pinned to two cores with `taskset`, with the long regression, `make test-full` and layouts running on the machine's other six cores | 55 min 20 s wall, every step passes: lint 32 s, elab 1 s, test 2,042 s, coverage 5 s, formal 225 s, mutants-ci 993 s (release 1.2.1: 60 min 39 s) | within 45 minutes on two cores, and about 30 minutes as the aim |
 
 At 7.09 samples a cycle the default two-look frame of 50.3 million samples
 takes 7.1 million cycles, 22 ms at 320 MHz, against the 30 ms budget.
@@ -261,7 +263,7 @@ run.
 | The row-buffer proof tracks slot ownership, not the data in the slots | Data through the row buffer is checked by the top-level cases |
 | In the random regression the read latency is fixed within a job and changes only between steps, and the CI jobs write about 1.7 records each; clutter Detect jobs in the CI seeds give few records | The memory model sets latency per case; the long regression writes more records a job, every clutter word of every job is compared, and the directed `cm_*` cases check Detect decisions |
 | The clutter checker proves that `cm_room` never rises early, not that it rises as soon as it could | A late `cm_room` only slows the scan; the Detect throughput case measures the rate |
-| CI takes 61 minutes pinned to two cores, against the limit of 45 minutes and the aim of about 30 minutes | On two cores CI is bound by CPU time: both cores are busy for 98 to 99% of the test, proof and planted-fault steps. In the measured run the test step took 4,274 s of CPU time, about 2,800 s of it in the 126 top-level Verilator runs and about 730 s in the 51 simulator runs from unknown state; the proofs took 800 s and the planted faults 1,950 s, of which the two surviving rows M06 and M47 must run their whole case lists. Profiling puts about 45% of a Verilator run in `anm_os`, whose sorted windows, rank select and sorting networks are evaluated every cycle in every case, and about 11% in the bound checkers, spread thinly. Two attempts in this revision: first every top-level case ran once under Verilator and the simulator runs were cut to the listed cases (69 min on a busy machine); then the unit testbenches' Verilator builds moved to `make test-full`, the Verilator builds split their functions and leave run-once code unoptimized, the longest cases and proofs start first, and the planted-fault copies share one set of generated cases (61 min). Verilator options that were tried (loop unrolling, -O2, -O3, -Os) gained nothing measurable, and a reduced-size build (`MAX_RANGE=64`, `MAX_DOPPLER=16`) ran 1 to 8% faster, less than its own build would cost. Earlier attempts: release 1.1 generated each case once, cached the simulator's compile and stopped each planted fault at its first kill; release 1.2.1 built the Verilator models at -O1 |
+| CI takes 55 minutes pinned to two cores (release 1.3), against the limit of 45 minutes and the aim of about 30 minutes | In release 1.3 the 35 blanking cases added 646 s of Verilator run time and 340 s of simulator run time (per-case wall times, two cases at a time), about 8 minutes of the test step, and the 12 new planted-fault rows about the same as 12 earlier rows. The measured total fell from 61 to 55 minutes against release 1.2.1, with the same flow, and the two runs shared the machine with different loads, so part of the difference is noise. No further reduction was attempted for this release. Release 1.2.1 measurement and attempts: on two cores CI is bound by CPU time: both cores are busy for 98 to 99% of the test, proof and planted-fault steps. In the measured run the test step took 4,274 s of CPU time, about 2,800 s of it in the 126 top-level Verilator runs and about 730 s in the 51 simulator runs from unknown state; the proofs took 800 s and the planted faults 1,950 s, of which the two surviving rows M06 and M47 must run their whole case lists. Profiling puts about 45% of a Verilator run in `anm_os`, whose sorted windows, rank select and sorting networks are evaluated every cycle in every case, and about 11% in the bound checkers, spread thinly. Two attempts in this revision: first every top-level case ran once under Verilator and the simulator runs were cut to the listed cases (69 min on a busy machine); then the unit testbenches' Verilator builds moved to `make test-full`, the Verilator builds split their functions and leave run-once code unoptimized, the longest cases and proofs start first, and the planted-fault copies share one set of generated cases (61 min). Verilator options that were tried (loop unrolling, -O2, -O3, -Os) gained nothing measurable, and a reduced-size build (`MAX_RANGE=64`, `MAX_DOPPLER=16`) ran 1 to 8% faster, less than its own build would cost. Earlier attempts: release 1.1 generated each case once, cached the simulator's compile and stopped each planted fault at its first kill; release 1.2.1 built the Verilator models at -O1 |
 | The blanking proofs cover the running sums of one winsum look engine and the os sorted window; the per-look blank counts, n and k' of `anm_os`, the CUT column's set and the masked fused powers of `anm_winsum` are checked by assertions and tests only | The bound checkers of both units assert those paths in every run, and the winsum and os unit testbenches compare every bundle with their own sums and sorts over random blank flags |
 | The DONE bound of a blanking job is proved with the column tests assumed to end within T_test = LR + 26 cycles of the last map row ack of pass 1 | The interference unit ends its tests within R + 26 cycles of the last word of pass 1, which comes before that ack, and the sequencer's bound checker asserts the assumption in every simulation |
 | `bl_raise_3db`, the Cross cases and the counts pinned in `bl_fuse_false_alarms` hold for their seeds: at Ti = 1.5 noise alone can flag a column or leave a raised one unflagged | Every case compares the flags, mask and records with the model; the flags are also checked against the raised columns where the case says so, and generation fails if they differ |
