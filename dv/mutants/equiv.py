@@ -23,6 +23,7 @@ def main() -> int:
     parser.add_argument("--id", required=True)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--work", default="build/mutant-equiv")
+    parser.add_argument("--jobs", type=int, default=1, help="partitions proved at once")
     args = parser.parse_args()
 
     with open(args.table) as handle:
@@ -50,7 +51,7 @@ def main() -> int:
     job = work / "job" / f"{args.id}.eqy"
     job.parent.mkdir()
     job.write_text(text)
-    result = subprocess.run(["eqy", "-f", job.name], cwd=job.parent)
+    result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", job.name], cwd=job.parent)
     print(f"{args.id}: {'proved equivalent' if result.returncode == 0 else 'not proved'}")
     return 0 if result.returncode == 0 else 1
 

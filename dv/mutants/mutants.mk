@@ -67,7 +67,7 @@ mutant-cases:
 .PHONY: mutant-equiv
 mutant-equiv:
 	@test -n "$(ID)" || { echo "give ID=Mnn"; exit 1; }
-	$(PYTHON) dv/mutants/equiv.py --id $(ID) --work $(BUILD_DIR)/mutant-equiv
+	$(PYTHON) dv/mutants/equiv.py --id $(ID) --work $(BUILD_DIR)/mutant-equiv --jobs $(MUTANT_JOBS)
 
 # Every row of the table
 mutants:
