@@ -52,7 +52,7 @@ are the cases where an unknown value is most likely to hide: every reset,
 abort, watchdog, error, config-error and requests-meet case, one case for each
 estimator and one that runs every clutter mode. The make step refuses the
 list if a case of those kinds is missing from it, or if its cases together
-leave out an estimator or a clutter mode. ``make test-full`` runs every case
+leave out an estimator, a clutter mode or an interference mode. ``make test-full`` runs every case
 in both, and it is run before each release together with ``make
 random-long``. Each unit testbench runs in the simulator as its own make
 target, from reset and from a random start state, in both. ``make test-full``

@@ -142,18 +142,19 @@ Every top-level case runs under Verilator from a random start state in
 state is kept in CI for the cases where an unknown value is most likely to
 hide, which `dv/tests/sim_ci.tsv` lists with a reason each. The make step
 refuses that list if it leaves out a case of the kinds below, or if its cases
-together leave out an estimator or a clutter mode.
+together leave out an estimator, a clutter mode or an interference mode.
 
 | Cases | Verilator, random start (`make test`) | Simulator from unknown state (`make test`) | Both (`make test-full`) |
 |---|---|---|---|
-| Resets: `rst_*`, `err_reset_mid_traffic`, `cm_reset_traffic` | yes | yes | yes |
-| Aborts and watchdogs: `err_abort_*`, `err_watchdog_*`, `cm_abort_watchdog` | yes | yes | yes |
-| Bus errors: `err_cube_bursts`, `err_exokay*`, `err_map_writes`, `err_read_write_same_cycle`, `err_readback_bursts`, `err_record_writes`, `err_second_error`, `err_slverr_cube`, `err_snapshot_*`, `cm_err_*`, and `err_irq_timing` | yes | yes | yes |
-| Config errors: `cfg_*`, `ca_config_error`, `cm_config` | yes | yes | yes |
+| Resets: `rst_*`, `err_reset_mid_traffic`, `cm_reset_traffic`, `bl_reset_pass1`, `bl_reset_pass2` | yes | yes | yes |
+| Aborts and watchdogs: `err_abort_*`, `err_watchdog_*`, `cm_abort_watchdog`, `bl_abort_*`, `bl_watchdog_phases` | yes | yes | yes |
+| Bus errors: `err_cube_bursts`, `err_exokay*`, `err_map_writes`, `err_read_write_same_cycle`, `err_readback_bursts`, `err_record_writes`, `err_second_error`, `err_slverr_cube`, `err_snapshot_*`, `cm_err_*`, `bl_err_*`, and `err_irq_timing` | yes | yes | yes |
+| Config errors: `cfg_*`, `ca_config_error`, `cm_config`, `bl_config` | yes | yes | yes |
 | Requests that meet: `err_meet_*` | yes | yes | yes |
 | One case for each estimator: `ca_one_look` (CA), `est_go_so`, `est_wca`, `est_cc`, `est_os_cmld`, `est2d_missing_ranks` (OS2D, CMLD2D) | yes | yes | yes |
 | Every clutter mode: `cm_modes_shift` | yes | yes | yes |
-| The other 57 cases and the 18 CI random seeds | yes | no | yes |
+| Both interference modes, Absolute and Cross, among the `bl_` cases above | yes | yes | yes |
+| The other 81 cases and the 18 CI random seeds | yes | no | yes |
 | Unit testbenches (`dv/units`) | no | yes, from reset and from a random start state | yes |
 
 ## Measured results
@@ -166,9 +167,9 @@ random read-data stalls.
 |---|---|---|---|
 | Integration rate, packed rows (range stride 768) | `make test` (case throughput_packed) | 7.09 | at least 6.8 |
 | Integration rate, one cell a run, cells crossing 4 KB | `make test` (case throughput_cell_runs) | 7.04 | at least 6.8 |
-| Integration rate, one look at R = 512, D = 256 | `make test-full-frame` | 7.96 | at least 6.8 |
+| Integration rate, one look at R = 512, D = 256 | `make test-full-frame` (case dir_full_frame) | 7.96 | at least 6.8 |
 | Integration rate, four looks in clutter Detect mode, packed rows | `make test` (case cm_throughput_detect) | 7.06 | at least 6.8 |
-| Frame time with blanking, two looks at R = 512, D = 256, W = 11 (Td = 8, Gd = 3), Absolute | `make test-full-frame` (case bl_frame_full) | pass, 6,578,104 cycles (20.6 ms at 320 MHz), 69,396 checks; generation 85 s, simulation 334 s on one thread of a busy machine | 9,600,000 cycles (30 ms at 320 MHz) |
+| Frame time with blanking, two looks at R = 512, D = 256, W = 11 (Td = 8, Gd = 3), Absolute | `make test-full-frame` (case bl_frame_full) | pass, 6,578,104 cycles (20.6 ms at 320 MHz, 7.65 samples a cycle over both passes), 69,396 checks; generation 85 s, simulation 334 s on one thread of a busy machine | 9,600,000 cycles (30 ms at 320 MHz) |
 | Pass-2 time of a blanking frame at R = 32, two looks, 36 read-back rows | `make test` (case bl_rate) | 4,827 cycles, 134 cycles a row and look | within the case's bound of 18,740 (3R+Gr+Tr+64 a row and look, plus 2,000) |
 | False-alarm rate over 10^7 homogeneous cells, design 1e-4, N = 16, noise mean 2^10 | `make targets` (in `make test`) | CA +0.2%, GO +2.1%, SO -1.7%, OS -1.9% | within 10% |
 | OS2D false-alarm rate over 10^7 homogeneous cells, design 1e-4, N = 16 (Tr = Td = 4), K = 12, noise mean 2^10 | `make targets` | -0.8% of the OS closed form (9.92e-5 over 10,112,000 cells) | within 10% |
@@ -177,11 +178,11 @@ random read-data stalls.
 | Clutter test false-alarm rate over 2x10^7 steady-state cell-frames, design 1e-4, noise mean 2^10 | `make targets` | s = 3: +2.0%, s = 5: +2.7% of Nitzberg's product | within 10% |
 | Clutter test detection probability, Swerling 1, 5 to 20 dB, s = 3 and 5 | `make targets` | largest difference 0.0034 | within 0.02 of the product at T/(1+S) |
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
-| Top-level cases | `make test` | 143 cases and 18 random seeds (210 random jobs, 44 of them with OS2D or CMLD2D and 39 with blanking, 25 Absolute and 14 Cross) under Verilator from a random start state, all pass (700,266 checks); the 61 cases of `dv/tests/sim_ci.tsv` also in the simulator from unknown state, all pass (186,004 checks) | all pass |
+| Top-level cases | `make test` | 143 cases and 18 random seeds (210 random jobs, 44 of them with OS2D or CMLD2D and 39 with blanking, 25 Absolute and 14 Cross) under Verilator from a random start state, all pass (700,266 checks); the 62 cases of `dv/tests/sim_ci.tsv` also in the simulator from unknown state, all pass (186,004 checks) | all pass |
 | Every top-level case in both simulators, and every unit testbench under Verilator too | `make test-full` | 21 of 21 targets pass: all 161 top-level runs in the simulator from unknown state (700,266 checks, the same count as under Verilator) and under Verilator, and the eight unit testbenches in both; 48 min with three jobs on six cores shared with the long regression and the layouts | all pass |
 | Largest window with four looks at R = 512 (OS2D 2-of-4, CMLD2D pooled) | `make release-dir_wide_os2d_full` | pass; generation 17 s, simulation 247 s on one thread | pass |
 | Constrained-random regression | `make random-long` | 100 of 100 seeds (1001 to 1100) pass on the RTL of release 1.3, with blanking jobs drawn among the others; 49 min with two jobs on six busy cores | all pass |
-| Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` | pass, 34,633 checks, 7.96 samples a cycle; 572 s with generation, on one thread of a busy machine | pass |
+| Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` (case dir_full_frame) | pass, 34,642 checks, 7.96 samples a cycle; 664 s with generation, on one thread of a busy machine | pass |
 | Line and branch coverage of `rtl/`, from the top-level Verilator runs of `make test` alone | `make coverage` | lines 100% (3,078 of 3,078), branches 100% (1,064 of 1,064), and 100% of lines and branches in every unit: regs 316/180, ctl 278/120, axi_rd 135/64, axi_wr 173/52, integ 110/50, rowbuf 193/68, winsum 243/96, os 266/94, decide 291/36, peak 397/20, gather 150/70, cmap 312/104, intf 171/76, shared 43/34 (lines/branches), with 32 lines and 4 branches excluded for the reasons in `dv/coverage/exclusions.txt`; 219 of 219 cover points hit | 90% of each, every cover point hit |
 | Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22`, `ID=M47`, `ID=M64` | 62 of 67 killed; M22, M47 and M64 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table. Of the 12 rows M56 to M67 drawn from the lines new or changed for blanking, 11 are killed (M61 by `bl_after_off_slow_acks`, which was added for it) and M64 is proved equivalent | every fault killed or proved equivalent, at most 2 waived |
 | Layout of every unit at 320 MHz | `make pnr`, `make pnr-unit` | 13 of 13 units routed, 0 DRC, 0 unrouted nets; worst setup +243.3 ps (`anm_ctl`, WC), worst hold +6.2 ps (`anm_rowbuf`, BC); every unit but `anm_axi_rd` laid out again for release 1.3 with `make pnr-unit`, `anm_axi_rd` in the `make pnr` of release 1.2 on the same RTL | every net routed, no DRC, no negative slack at WC and BC |
