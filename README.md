@@ -85,11 +85,15 @@ and release 1.0.
 
 Every feature of the interface specification is built and runs at the top
 level, and CI runs lint, elaboration, the tests, coverage, the proofs and the
-whole planted-fault table. Of the release checks of `make pnr`, every unit is
-routed with no DRC violation and no negative slack at the slow and fast
-corners, each routed netlist is proved equal to its RTL, the synthesis of the
-whole design meets the clock, and the synthesized netlist passes a top-level
-case from unknown state. No known issue corrupts data or hangs the block.
+whole planted-fault table. The release checks of `make pnr` were run as its
+parts for this release: `make pnr-unit` for the new unit and every changed
+one (all but `anm_axi_rd`, whose RTL and layout are those of release 1.2),
+then `make synth` and `make gate`. Every unit is routed with no DRC violation
+and no negative slack at the slow and fast corners, each routed netlist is
+proved equal to its RTL, the synthesis of the whole design meets the clock,
+and the synthesized netlist passes a top-level case from unknown state.
+`make test-full`, `make random-long` and `make test-full-frame` pass. No
+known issue corrupts data or hangs the block.
 
 ## Layout
 
@@ -180,7 +184,7 @@ random read-data stalls.
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
 | Top-level cases | `make test` | 143 cases and 18 random seeds (210 random jobs, 44 of them with OS2D or CMLD2D and 39 with blanking, 25 Absolute and 14 Cross) under Verilator from a random start state, all pass (700,266 checks); the 62 cases of `dv/tests/sim_ci.tsv` also in the simulator from unknown state, all pass (186,004 checks) | all pass |
 | Every top-level case in both simulators, and every unit testbench under Verilator too | `make test-full` | 21 of 21 targets pass: all 161 top-level runs in the simulator from unknown state (700,266 checks, the same count as under Verilator) and under Verilator, and the eight unit testbenches in both; 48 min with three jobs on six cores shared with the long regression and the layouts | all pass |
-| Largest window with four looks at R = 512 (OS2D 2-of-4, CMLD2D pooled) | `make release-dir_wide_os2d_full` | pass; generation 17 s, simulation 247 s on one thread | pass |
+| Largest window with four looks at R = 512 (OS2D 2-of-4, CMLD2D pooled) | `make release-dir_wide_os2d_full` | pass on the RTL of release 1.3; generation 13 s, simulation 310 s on one thread of a busy machine | pass |
 | Constrained-random regression | `make random-long` | 100 of 100 seeds (1001 to 1100) pass on the RTL of release 1.3, with blanking jobs drawn among the others; 49 min with two jobs on six busy cores | all pass |
 | Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` (case dir_full_frame) | pass, 34,642 checks, 7.96 samples a cycle; 664 s with generation, on one thread of a busy machine | pass |
 | Line and branch coverage of `rtl/`, from the top-level Verilator runs of `make test` alone | `make coverage` | lines 100% (3,078 of 3,078), branches 100% (1,064 of 1,064), and 100% of lines and branches in every unit: regs 316/180, ctl 278/120, axi_rd 135/64, axi_wr 173/52, integ 110/50, rowbuf 193/68, winsum 243/96, os 266/94, decide 291/36, peak 397/20, gather 150/70, cmap 312/104, intf 171/76, shared 43/34 (lines/branches), with 32 lines and 4 branches excluded for the reasons in `dv/coverage/exclusions.txt`; 219 of 219 cover points hit | 90% of each, every cover point hit |
