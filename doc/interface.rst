@@ -178,7 +178,7 @@ Register map
 ======  =================  ======  ============  ==================================
 Offset  Name               Access  Reset         Description
 ======  =================  ======  ============  ==================================
-0x000   ID                 RO      0x414E4D04    Block identifier and version
+0x000   ID                 RO      0x414E4D05    Block identifier and version
 0x004   CTRL               WO      0             Queue actions, write one to act
 0x008   STATUS             RO      0             Job, queue and table state
 0x00C   IRQ_EN             RW      0             Interrupt enables
@@ -217,6 +217,8 @@ Offset  Name               Access  Reset         Description
 0x160   JOB_INTF_PC        RW      0             Column sum clip level
 0x164   MASK_BASE_LO       RW      0             Blanking mask base, bits [31:0]
 0x168   MASK_BASE_HI       RW      0             Blanking mask base, bits [39:32]
+0x16C   JOB_STAGGER        RW      0             Stagger mode, fold limit, tolerance
+0x170   JOB_RHO1..RHO3     RW      0             Look bin ratios, three words to 0x178
 0x180   LOOK0 block        RW      0             Look 0 addresses, see below
 0x1A0   LOOK1 block        RW      0             Look 1 addresses
 0x1C0   LOOK2 block        RW      0             Look 2 addresses
@@ -375,6 +377,7 @@ RESULT_TAG        [15:0]   TAG       RO      0      JOB_TAG of the job
 RESULT_STATUS     [2:0]    CODE      RO      0      End status, see below
 RESULT_STATUS     8        OVF       RO      0      Detections were dropped at the cap
 RESULT_STATUS     9        BLANK     RO      0      The interference tests of the job ran
+RESULT_STATUS     10       TOVF      RO      0      A stagger match table was full
 RESULT_STATUS     [27:16]  NBLANK    RO      0      Blanked (look, column) pairs, 0 to
                                                     2,048
 RESULT_STATUS     31       VALID     RO      0      The result queue is not empty
@@ -393,7 +396,10 @@ Code  Status     Meaning
 5     ABORTED    Software aborted the job
 ====  =========  ===================================================================
 
-BLANK is set when the job's interference tests have completed (IMODE not
+TOVF is set when a detection of a look l >= 1 was dropped because its
+range already held eight (see `Match tables`_). It is 0 outside stagger mode
+and for a CONFIG result, and for BUS, TIMEOUT and ABORTED it shows what the
+scan had reached. BLANK is set when the job's interference tests have completed (IMODE not
 Off), whatever the end status, and NBLANK then counts the pairs (l, r) with
 l < L and r < R whose flag is set. A job that ends before its tests have
 completed, and a job with IMODE Off, report both as 0. For a CONFIG result RECORDS, OVF and SAT are 0. For BUS, TIMEOUT and ABORTED
@@ -415,17 +421,18 @@ it. The table is not reset. Its use is given in `Threshold table use`_.
 CFG_ERR
 -------
 
-Bits [18:0] (RO, reset 0) hold the config check failures of the most recent job.
+Bits [21:0] (RO, reset 0) hold the config check failures of the most recent job.
 They are cleared when a job starts and set when a job ends with status CONFIG.
 The bits are listed in `Config checks`_.
 
 ID
 --
 
-Reads ``0x414E4D04`` (the characters ``ANM`` and version 4). Version 2 was the
+Reads ``0x414E4D05`` (the characters ``ANM`` and version 5). Version 2 was the
 first with the clutter map registers, version 3 the first with the four-bit
-EST field and the two-dimensional estimators, and version 4 the first with
-interference detection and blanking.
+EST field and the two-dimensional estimators, version 4 the first with
+interference detection and blanking, and version 5 the first with stagger
+mode.
 
 
 Job parameters
@@ -474,6 +481,11 @@ JOB_INTF_PC  [31:0]   PC        Clip level Pc of the column sums, a map word
 NFLOOR       [31:0]   NF        Per look, noise floor Nf[l] for Absolute, a map
                                 word
 MASK_BASE    [39:0]   MBASE     Blanking mask base, LO and HI halves
+JOB_STAGGER  0        SMODE     1 selects stagger mode
+JOB_STAGGER  [10:8]   FOLDS     Fold limit M, 0 to 7 (hypotheses -M to M)
+JOB_STAGGER  [23:16]  TAU       Match tolerance tau in look bins, UQ3.5
+JOB_RHOn     [17:0]   RHO       Bin ratio rho[n] of look n = 1 to 3 against
+                                look 0, UQ2.16
 ===========  =======  ========  ===================================================
 
 The 40-bit record base, snapshot base, mask base and the per-look cube, map and
@@ -501,7 +513,7 @@ Bit  Name      Fails when
 4    RSPAN     R < 2*(Tr+Gr)+1
 5    DSPAN     2*(Td+Gd)+1 > D
 6    EST       EST > 8
-7    FUSE      POOLED = 0 and (FUSE_K = 0 or FUSE_K > L)
+7    FUSE      POOLED = 0, SMODE = 0 and (FUSE_K = 0 or FUSE_K > L)
 8    OSK       EST is OS or CMLD and (K = 0 or K > 2*Tr), or EST is OS2D or
                CMLD2D and (K = 0 or K > 2*Tr+2*Td)
 9    CAP       CAP = 0 or CAP > 4,096
@@ -519,6 +531,10 @@ Bit  Name      Fails when
 17   IEST      IMODE is not Off and EST is WCA, or IMODE is not Off, POOLED = 1
                and EST is neither CA nor CC
 18   IALIGN    IMODE is not Off and the mask base is not a multiple of 64
+19   SLOOKS    SMODE = 1 and L < 2
+20   SPOOL     SMODE = 1 and POOLED = 1
+21   SALIAS    SMODE = 1 and two fold hypotheses cannot be told apart, see
+               `Fold constants`_
 ===  ========  ===================================================================
 
 RSPAN means that at most one side of the range window is ever cut off by a range
@@ -588,6 +604,8 @@ Snapshot
 
 The snapshot of record j and look l is a copy of the 768 bytes of cube cell
 (d, r) of look l, written at ``snapshot_base + 768*(j*L + l)``.
+In stagger mode the cell of look l >= 1 is its matched cell, see `Records in
+stagger mode`_.
 
 Clutter map layout
 ------------------
@@ -969,6 +987,160 @@ With IMODE = Off every result, record, map and clutter word is exactly that of a
 job without this feature.
 
 
+Doppler ambiguity resolution
+============================
+
+With staggered chirp timing the looks have different chirp periods, so one
+radial velocity folds into a different Doppler bin in each look. In stagger
+mode (SMODE = 1) every look detects on its own, each look-0 detection is
+paired with the other looks' detections at the same range, and the block finds
+the fold m for which the unwrapped position ``u = d0 + m*D`` predicts the bins
+of the other looks. The ratio ``rho[l] = (f[l]*T[l]) / (f[0]*T[0])`` of look l
+includes the carrier frequency f as well as the chirp period T, because the
+looks are frequency diverse, so a target at u look-0 bins appears in look l at
+``u*rho[l] mod D``.
+
+Per-look detection
+------------------
+
+Each look l < L declares a cell on its own test, with the spatial test, the
+clutter test and blanking exactly as in `Clutter map`_ and
+`Interference detection and blanking`_. There is no fusion, FUSE_K is not
+used, and pooled fusion is a config error. A look's declared cell is a
+detection of that look when FILTER = 0, or when FILTER = 1 and no neighbour N
+of the cell has
+
+* P_l(N) > P_l(CUT), or
+* P_l(N) = P_l(CUT), N precedes the CUT in scan order and look l declares N,
+
+where P_l is look l's map word. The neighbours are those of
+`Local-maximum filter`_, except that a neighbour in a column blanked for look l
+is left out, as a position outside the map.
+
+For a look-0 detection the offsets of `Offsets`_ use P_0 in place of P, and
+ROFF is 0 unless neither range neighbour's column is blanked for look 0. The
+SNR of `SNR`_ is that of look 0 alone, so Lp = 1, Ps is look 0's CUT word, Ns
+its n1+n2 and Zs its U+V+A+B. MASK still gives every look's decision at
+(d, r) and BLANK the blanked set of column r.
+
+Match tables
+------------
+
+Look-0 detections are numbered j = 0, 1, 2 and so on in scan order. Detection
+j < CAP enters the look-0 list as entry j. A look-0 detection with j >= CAP is
+dropped and sets OVF, exactly as in `Cap and record count`_.
+
+A detection (d, r) of look l >= 1 enters the match table of look l at range r,
+which holds up to eight detections a range in scan order. A ninth and later
+detection of one look at one range is dropped and sets TOVF. It never costs a
+record, but the look-0 detection it would have matched may then be unresolved.
+
+Fold constants
+--------------
+
+All positions are kept in units of 2^-16 bin, modulo ``Q = D*2^16``. With
+ρ_l the raw RHO field of look l (rho[l] = ρ_l/2^16) and τ the raw TAU field
+(tau = τ/32), the block forms at job start
+
+* ``S_l = (D*ρ_l) mod Q``,
+* ``K_l(m) = (m*S_l) mod Q`` for m = 0 to 2M, by repeated addition of S_l,
+* ``K_l(-m) = (Q - K_l(m)) mod Q`` for m = 1 to M.
+
+The circular distance of two positions x and y is
+``dist(x, y) = min((x - y) mod Q, (y - x) mod Q)``. The job fails with SALIAS
+when some h with 1 <= h <= 2M has ``dist(K_l(h), 0) <= τ*2^12`` (that is,
+2*tau) for every look l = 1 to L-1. Then hypotheses m and m+h lie within
+2*tau of each other in every other look and cannot be told apart. For
+example, with rho[1] = 9/8 and D = 256, S_1 = 32 bins and K_1(8) = 0, so a
+two-look job with M = 4 or more fails. With M = 3 the closest hypotheses are
+32 bins apart in look 1, so the job passes at any tau. The check runs with every SMODE job, so a stagger job reaches its
+verdict later than other jobs (see `Job-end bound`_).
+
+Resolve pass
+------------
+
+The resolve pass starts once the scan has finished its last row and handles
+the look-0 list in order, entry j = 0 to N0-1. For an entry at (d0, r) look
+l = 1 to L-1 takes part when column r is not blanked for look l. For each
+taking-part look, the candidates are the table entries of look l at ranges
+r-1, r and r+1 that lie inside the map, in that range order and in table order
+within a range, each with its index d and range step s = -1, 0 or +1. The
+prediction and the error of hypothesis m are
+
+* ``p_l(m) = ((d0*ρ_l) mod Q + K_l(m)) mod Q``,
+* ``e_l(m) = min over the candidates c of dist(p_l(m), d_c*2^16)``,
+
+with the first candidate in the order above chosen among equal distances. A
+look with no candidate has no error and accepts no hypothesis. Hypothesis m
+(-M <= m <= M) is accepted when ``e_l(m) <= τ*2^11`` for every taking-part
+look. Its score is the sum of e_l(m) over the taking-part looks, exact in
+2^-16 bin.
+
+The hypotheses are compared in the order m = 0, 1, -1, 2, -2, ..., M, -M and
+the first accepted one with the smallest score is chosen, so ties go to the
+smaller |m| and then to m >= 0. With NACC the number of accepted hypotheses,
+the entry's state is
+
+=============  ==  ==========================================================
+State          #   When
+=============  ==  ==========================================================
+UNRESOLVED     0   No look takes part, or NACC = 0
+RESOLVED       1   NACC = 1
+AMBIGUOUS      2   NACC >= 2
+=============  ==  ==========================================================
+
+A RESOLVED or AMBIGUOUS entry carries the chosen m and, for each taking-part
+look, the matched candidate of m (its d, range step and map word). An
+UNRESOLVED entry has m = 0 and no matched cells, and with no taking-part look
+NACC is reported as 0. Candidates are not assigned exclusively, so two targets
+at one range whose look-1 bins sit one hypothesis step apart can both match
+the same cell, and each is then AMBIGUOUS rather than wrong.
+
+As an example take D = 256, rho[1] = 17/16 (ρ_1 = 69,632), M = 7 and tau =
+1.25 (τ = 40). Then S_1 = 16 bins and K_1(m) = 16m bins. A target at u = 562.3
+bins is detected in look 0 at d0 = 50 (m = 2) and in look 1 at
+round(562.3*17/16 mod 256) = 85. The predictions are ``53.125 + 16m`` mod 256,
+so m = 2 gives 85.125 with error 0.125, and every other m misses by 15 bins or
+more. The entry is RESOLVED with m = 2.
+
+Records in stagger mode
+-----------------------
+
+Entry j of the list is written as record j, in list order, after the scan. It
+uses the record layout of `Record`_ with these fields changed.
+
+====  =========  ==========  =====================================================
+Word  Bits       Field       Content in stagger mode
+====  =========  ==========  =====================================================
+0     [13:10]    NACC        Number of accepted hypotheses, 0 to 15
+0     [27:25]    MATCHED     Bit l-1 set when look l has a matched cell
+1     [22:20]    NPART       1
+1     [27:26]    STATE       0 UNRESOLVED, 1 RESOLVED, 2 AMBIGUOUS
+1     [31:28]    FOLD        Chosen m, signed, 0 when UNRESOLVED
+3     [7:0]      D1          Matched d of look 1
+3     [9:8]      S1          Matched range step of look 1, signed
+3     [17:10]    D2          Matched d of look 2
+3     [19:18]    S2          Matched range step of look 2, signed
+3     [27:20]    D3          Matched d of look 3
+3     [29:28]    S3          Matched range step of look 3, signed
+4     [31:0]     CUT0        Map word of look 0 at (d0, r)
+5..7  [31:0]     CUTl        Map word of look l at its matched cell, 0 when
+                             look l has none
+====  =========  ==========  =====================================================
+
+FP_HI and FP_LO are not written, because fused power means nothing across
+staggered looks, and Dl and Sl are 0 for a look without a matched cell. RANGE,
+DOPPLER, ROFF, DOFF, SNR, the flags and BLANK are those of the look-0
+detection. Snapshot l of record j is taken from look l's matched cell
+``(Dl, r+Sl)`` when MATCHED bit l-1 is set, and from (d0, r) otherwise, at the
+usual ``snapshot_base + 768*(j*L + l)``. The count rises on write responses in
+record order, and a DONE job reports ``RESULT_RECORDS = min(N0, CAP)`` with OVF
+as in `Cap and record count`_.
+
+With SMODE = 0 the fields above and TOVF are those of a job without this
+feature.
+
+
 AXI traffic of a frame
 ======================
 
@@ -1112,7 +1284,8 @@ ends.
 ==========  ==================================================================
 Status      Latest end
 ==========  ==================================================================
-CONFIG      Cycle 3, always exactly
+CONFIG      Cycle 3 with SMODE = 0 and cycle 3 + T\ :sub:`k` with SMODE = 1,
+            always exactly
 ABORTED     Cycle t + Δ + 3, where t is the cycle of the ``CTRL.ABORT`` write
 BUS         Cycle t + Δ + 3, where t is the cycle of the error response
 TIMEOUT     Cycle B + Δ + 3
@@ -1159,6 +1332,14 @@ of pass 1:
 
   T\ :sub:`done` = 4 + T\ :sub:`copy` + (C+1)(N\ :sub:`cube` + (D+2W)L) +
   (A+1) L D + T\ :sub:`test` + E + 3
+
+With SMODE = 1 the fold constants of `Fold constants`_ take T\ :sub:`k` = 16
+cycles before the verdict of the config check, and they are added to
+T\ :sub:`copy`. E then includes the resolve pass, which starts when the
+frame's last cell has left the filter and ends within
+T\ :sub:`res` = N\ :sub:`0` (2M + 8) + 32 cycles, N\ :sub:`0` being the
+length of the look-0 list, not counting the cycles in which gather has no
+room for a record.
 
 With B >= T\ :sub:`done` the watchdog never fires before the frame completes.
 With a smaller budget the job may end TIMEOUT instead, within B + Δ + 3.
@@ -1256,6 +1437,12 @@ Where requests meet
      - Jobs, queues, halt and outstanding transactions are forgotten. The AXI peer must be reset too. The APB access in progress is abandoned.
    * - APB access in the first cycle after reset
      - Answered normally
+   * - An error, ABORT or watchdog expiry during the scan or the resolve pass of a stagger job
+     - The job unwinds as at any other time. Entries not yet written as records are dropped.
+   * - A stagger job after a job without stagger, or the reverse
+     - Each job runs with its own SMODE. The tables are cleared at job start, so nothing of an earlier job is matched.
+   * - A ninth detection of one look at one range in stagger mode
+     - Dropped, TOVF set. The record of its look-0 partner is still written, maybe UNRESOLVED.
 
 
 Worked examples

@@ -133,7 +133,12 @@
 `define ANM_JOB_IF_PC      1415:1384
 `define ANM_JOB_IF_MASK    1455:1416
 `define ANM_JOB_IF_NF_LSB  1456
-`define ANM_JOB_W          1584
+// Stagger fields follow the interference fields
+`define ANM_JOB_ST_MODE    1584
+`define ANM_JOB_ST_FOLDS   1587:1585
+`define ANM_JOB_ST_TAU     1595:1588
+`define ANM_JOB_ST_RHO_LSB 1596
+`define ANM_JOB_W          1650
 // Per-look fields: job[`ANM_JOB_CUBE_BASE_LSB(l) +: `ANM_ADDR_W]
 `define ANM_JOB_CUBE_BASE_LSB(l) (`ANM_JOB_LOOK_LSB + (l) * `ANM_JOB_LOOK_STRIDE)
 `define ANM_JOB_DSTRIDE_LSB(l)   (`ANM_JOB_LOOK_LSB + (l) * `ANM_JOB_LOOK_STRIDE + 40)
@@ -145,6 +150,8 @@
 `define ANM_JOB_CM_OUT_LSB(l)    (`ANM_JOB_CM_LSB + (l) * `ANM_JOB_CM_STRIDE + 40)
 // Per-look noise floor: job[`ANM_JOB_IF_NF(l) +: 32]
 `define ANM_JOB_IF_NF(l)         (`ANM_JOB_IF_NF_LSB + (l) * 32)
+// Look l = 1 to 3: job[`ANM_JOB_ST_RHO(l) +: `ANM_RHO_W]
+`define ANM_JOB_ST_RHO(l)        (`ANM_JOB_ST_RHO_LSB + ((l) - 1) * `ANM_RHO_W)
 
 // APB register map (byte offsets)
 `define ANM_REG_ID              16'h0000
@@ -202,8 +209,12 @@
 `define ANM_REG_JOB_INTF_PC     16'h0160
 `define ANM_REG_MASK_BASE_LO    16'h0164
 `define ANM_REG_MASK_BASE_HI    16'h0168
+`define ANM_REG_JOB_STAGGER     16'h016C
+`define ANM_REG_JOB_RHO1        16'h0170
+`define ANM_REG_JOB_RHO2        16'h0174
+`define ANM_REG_JOB_RHO3        16'h0178
 
-`define ANM_ID_VALUE            32'h414E_4D04
+`define ANM_ID_VALUE            32'h414E_4D05
 
 // CTRL bits (write-one actions, read as zero)
 `define ANM_CTRL_PUSH      0
@@ -254,13 +265,14 @@
 `define ANM_RESULT_CODE    2:0
 `define ANM_RESULT_OVF     8
 `define ANM_RESULT_BLANK   9
+`define ANM_RESULT_TOVF    10
 `define ANM_RESULT_NBLANK  27:16
 `define ANM_NBLANK_W       12
 `define ANM_RESULT_VALID   31
 `define ANM_QUEUE_DEPTH    4
 
 // CFG_ERR cause bits
-`define ANM_CFGERR_W       19
+`define ANM_CFGERR_W       22
 `define ANM_CFGERR_LOOKS   0
 `define ANM_CFGERR_RANGE   1
 `define ANM_CFGERR_DOPPLER 2
@@ -280,6 +292,9 @@
 `define ANM_CFGERR_ICROSS  16
 `define ANM_CFGERR_IEST    17
 `define ANM_CFGERR_IALIGN  18
+`define ANM_CFGERR_SLOOKS  19
+`define ANM_CFGERR_SPOOL   20
+`define ANM_CFGERR_SALIAS  21
 
 // Staging register fields
 `define ANM_JC_LOOKS       2:0
@@ -306,6 +321,10 @@
 `define ANM_JTC_TC         23:0
 `define ANM_JIF_MODE       1:0
 `define ANM_JIF_TI         23:0
+`define ANM_JST_MODE       0
+`define ANM_JST_FOLDS      10:8
+`define ANM_JST_TAU        23:16
+`define ANM_JRHO_RHO       17:0
 
 // Record layout (one 256-bit beat, word k at bits 32k+31:32k)
 `define ANM_REC_RANGE      9:0
@@ -321,6 +340,29 @@
 `define ANM_REC_FP_LO      127:96
 `define ANM_REC_BLANK      31:28
 `define ANM_REC_CUT_LSB    128
+// Stagger record fields (FP_HI and FP_LO are not written in stagger mode)
+`define ANM_REC_NACC       13:10
+`define ANM_REC_MATCHED    27:25
+`define ANM_REC_STATE      59:58
+`define ANM_REC_FOLD       63:60
+`define ANM_REC_MATCH      127:96
+`define ANM_REC_MATCH_W    10
+
+// Stagger mode
+`define ANM_RHO_W          18
+`define ANM_TAU_W          8
+`define ANM_FOLDS_W        3
+`define ANM_FOLD_W         4
+`define ANM_NACC_W         4
+`define ANM_MATCH_D_W      8
+`define ANM_STEP_W         2
+`define ANM_TABLE_SLOTS    8
+`define ANM_ST_UNRESOLVED  2'd0
+`define ANM_ST_RESOLVED    2'd1
+`define ANM_ST_AMBIGUOUS   2'd2
+`define ANM_ST_STATE_W     2
+// Cycles from job_clear until the fold check verdict (dres st_check_done)
+`define ANM_ST_CHECK_CYCLES 16
 `define ANM_SNR_MAX        16'sh7FFF
 `define ANM_SNR_MIN        16'sh8000
 
