@@ -1,6 +1,7 @@
 // Job sequencer
 //
-// We start the head job, check its configuration, copy its threshold rows into
+// We start the head job, check its configuration (a stagger job also waits for
+// the fold check of dres), copy its threshold rows into
 // decide's shadows and write the k' table, then stream the frame's read runs to
 // axi_rd: every cube row in fill order, then the 2W map rows read back for the
 // wrapped Doppler window. With blanking on, the cube rows only build the maps,
@@ -75,7 +76,12 @@ module anm_ctl #(
 
     // Interference tests
     input wire intf_done,
-    input wire intf_idle
+    input wire intf_idle,
+
+    // Fold check and resolve pass
+    input wire st_check_done,
+    input wire st_alias,
+    input wire dres_idle
 );
 
   localparam ADDR_W = `ANM_ADDR_W;
@@ -104,6 +110,7 @@ module anm_ctl #(
   localparam [2:0] S_RUN = 3'd4;
   localparam [2:0] S_UNWIND = 3'd5;
   localparam [2:0] S_END = 3'd6;
+  localparam [2:0] S_FOLD = 3'd7;
 
   // Run phases
   localparam [1:0] P_CUBE = 2'd0;
@@ -149,6 +156,7 @@ module anm_ctl #(
   wire [ADDR_W-1:0] job_mask_base = job_cfg[`ANM_JOB_IF_MASK];
   /* verilator lint_on UNUSEDSIGNAL */
   wire job_blank = (job_imode != `ANM_IF_OFF);
+  wire job_stagger = job_cfg[`ANM_JOB_ST_MODE];
 
   wire [ADDR_W-1:0] cube_base[0:LOOKS-1];
   wire [ADDR_W-1:0] map_base[0:LOOKS-1];
@@ -206,7 +214,8 @@ module anm_ctl #(
   assign check[`ANM_CFGERR_RSPAN] = ({2'd0, range_span} > job_range);
   assign check[`ANM_CFGERR_DSPAN] = ({3'd0, doppler_span} > job_doppler);
   assign check[`ANM_CFGERR_EST] = (job_est > `ANM_EST_CMLD2D);
-  assign check[`ANM_CFGERR_FUSE] = !job_pooled && ((job_fuse_k == 3'd0) || (job_fuse_k > job_looks));
+  assign check[`ANM_CFGERR_FUSE] = !job_pooled && !job_stagger &&
+      ((job_fuse_k == 3'd0) || (job_fuse_k > job_looks));
   assign check[`ANM_CFGERR_OSK] = os_rank_used && ((job_osk == 7'd0) || ({1'b0, job_osk} > os_span));
   assign check[`ANM_CFGERR_CAP] = (job_cap == 13'd0) || (job_cap > `ANM_MAX_CAP);
   assign check[`ANM_CFGERR_ALIGN] = (|look_misaligned) || (|job_rec_base[4:0]) ||
@@ -221,6 +230,10 @@ module anm_ctl #(
   assign check[`ANM_CFGERR_IEST] = job_blank && ((job_est == `ANM_EST_WCA) ||
       (job_pooled && (job_est != `ANM_EST_CA) && (job_est != `ANM_EST_CC)));
   assign check[`ANM_CFGERR_IALIGN] = job_blank && (|job_mask_base[5:0]);
+  assign check[`ANM_CFGERR_SLOOKS] = job_stagger && (job_looks < 3'd2);
+  assign check[`ANM_CFGERR_SPOOL] = job_stagger && job_pooled;
+  // The fold check verdict comes from dres once its constants are formed
+  assign check[`ANM_CFGERR_SALIAS] = 1'b0;
 
   // Frame geometry, registered at load
   wire [4:0] window_sum = {1'b0, job_td} + {3'd0, job_gd};
@@ -246,12 +259,22 @@ module anm_ctl #(
   reg [SPAN_W-1:0] kp_span_reg;
   reg [SPAN_W-1:0] kp_step_reg;
   reg blank_reg;
+  reg stagger_reg;
+
+  // Verdict of the config check: at once, or for a stagger job once the fold
+  // check is done
+  wire fold_verdict = (state_reg == S_FOLD) && st_check_done;
+  wire verdict = ((state_reg == S_CHECK) && !stagger_reg) || fold_verdict;
+  wire alias_error = fold_verdict && st_alias;
+  wire cfg_clean = (cfg_err_reg == {`ANM_CFGERR_W{1'b0}}) && !alias_error;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cfg_err_reg <= {`ANM_CFGERR_W{1'b0}};
     end else if (state_reg == S_LOAD) begin
       cfg_err_reg <= check;
+    end else if (alias_error) begin
+      cfg_err_reg[`ANM_CFGERR_SALIAS] <= 1'b1;
     end
   end
 
@@ -280,15 +303,17 @@ module anm_ctl #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      blank_reg <= 1'b0;
+      blank_reg   <= 1'b0;
+      stagger_reg <= 1'b0;
     end else if (state_reg == S_LOAD) begin
-      blank_reg <= job_blank;
+      blank_reg   <= job_blank;
+      stagger_reg <= job_stagger;
     end
   end
 
   // Stop causes, the first one wins
-  wire job_live = (state_reg == S_LOAD) || (state_reg == S_CHECK) || (state_reg == S_COPY) ||
-      (state_reg == S_RUN);
+  wire job_live = (state_reg == S_LOAD) || (state_reg == S_CHECK) || (state_reg == S_FOLD) ||
+      (state_reg == S_COPY) || (state_reg == S_RUN);
   reg wd_enabled_reg;
   reg [31:0] wd_remaining_reg;
   reg wd_expired_reg;
@@ -343,7 +368,7 @@ module anm_ctl #(
   reg sh_wr_pooled_reg;
   reg [COPY_W-1:0] sh_wr_addr_reg;
   reg [`ANM_TENTRY_W-1:0] sh_wr_data_reg;
-  wire copy_start = (state_reg == S_CHECK) && !stopping && (cfg_err_reg == {`ANM_CFGERR_W{1'b0}});
+  wire copy_start = verdict && !stopping && cfg_clean;
   wire copy_last = copy_pooled_reg ? (copy_index_reg == POOL_LAST) : (copy_index_reg == ROW_LAST);
   wire copy_idle = !copy_issue_reg && !pipe_valid_reg && !sh_wr_en_reg;
 
@@ -391,7 +416,7 @@ module anm_ctl #(
       table_busy_reg <= 1'b0;
     end else if (job_start) begin
       table_busy_reg <= 1'b1;
-    end else if ((state_reg == S_CHECK) && !copy_start) begin
+    end else if (verdict && !copy_start) begin
       table_busy_reg <= 1'b0;
     end else if (((state_reg == S_COPY) || (state_reg == S_UNWIND)) && copy_idle) begin
       table_busy_reg <= 1'b0;
@@ -630,8 +655,11 @@ module anm_ctl #(
       wire [ADDR_W-1:0] sum = augend + addend;
       wire advance = look_advance && gen_cube && (gen_look_reg == l);
 
+      // The bases restart with the copy. A stagger job waits for the fold
+      // check between S_CHECK and the copy, and the shift-add of a job that
+      // unwound during its copy may still be running then.
       always @(posedge clk) begin
-        if (state_reg == S_CHECK) begin
+        if (copy_start) begin
           row_addr_reg[l] <= {ADDR_W{1'b0}};
         end else if (init_active_reg) begin
           row_addr_reg[l] <= sum;
@@ -664,7 +692,8 @@ module anm_ctl #(
   end
 
   // Sequencer
-  wire units_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle && cm_idle && intf_idle;
+  wire units_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle && cm_idle && intf_idle &&
+      dres_idle;
   wire frame_complete = (gen_phase_reg == P_DONE) && !cmd_valid_reg && scan_done && frame_done &&
       units_idle;
   wire copy_complete = !table_busy_reg && !kp_active_reg && !kp_wr_en_reg && init_done;
@@ -681,7 +710,20 @@ module anm_ctl #(
       S_CHECK: begin
         if (stopping) begin
           state_next = S_UNWIND;
-        end else if (cfg_err_reg != {`ANM_CFGERR_W{1'b0}}) begin
+        end else if (stagger_reg) begin
+          state_next = S_FOLD;
+        end else if (!cfg_clean) begin
+          state_next = S_END;
+        end else begin
+          state_next = S_COPY;
+        end
+      end
+      S_FOLD: begin
+        if (stopping) begin
+          state_next = S_UNWIND;
+        end else if (!st_check_done) begin
+          state_next = S_FOLD;
+        end else if (!cfg_clean) begin
           state_next = S_END;
         end else begin
           state_next = S_COPY;
@@ -722,7 +764,7 @@ module anm_ctl #(
         end_clear_reg <= (state_reg == S_UNWIND);
         if (state_reg == S_UNWIND) begin
           status_reg <= cause_reg;
-        end else if (state_reg == S_CHECK) begin
+        end else if ((state_reg == S_CHECK) || (state_reg == S_FOLD)) begin
           status_reg <= `ANM_RES_CONFIG;
         end else begin
           status_reg <= `ANM_RES_DONE;

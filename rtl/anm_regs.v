@@ -52,6 +52,7 @@ module anm_regs (
     input wire [`ANM_SATCNT_W-1:0] sat_count,
     input wire                     blank_tested,
     input wire [`ANM_NBLANK_W-1:0] blank_count,
+    input wire                     table_overflow,
 
     // AXI status
     input wire                      rd_err_valid,
@@ -76,7 +77,7 @@ module anm_regs (
   localparam CHMASK_W = `ANM_CHANNELS;
   localparam CHMASK_PAD_W = 256;
 
-  // The clutter map and interference fields close the job word
+  // The clutter map, interference and stagger fields close the job word
   localparam TAIL_FIELDS_LSB = `ANM_JOB_LOOK_LSB + `ANM_MAX_LOOKS * `ANM_JOB_LOOK_STRIDE;
   localparam TAIL_FIELDS_W = `ANM_JOB_W - TAIL_FIELDS_LSB;
 
@@ -89,7 +90,8 @@ module anm_regs (
   localparam RES_SAT_LSB = RES_OVF_BIT + 1;
   localparam RES_BLANK_BIT = RES_SAT_LSB + `ANM_SATCNT_W;
   localparam RES_NBLANK_LSB = RES_BLANK_BIT + 1;
-  localparam RESULT_W = RES_NBLANK_LSB + `ANM_NBLANK_W;
+  localparam RES_TOVF_BIT = RES_NBLANK_LSB + `ANM_NBLANK_W;
+  localparam RESULT_W = RES_TOVF_BIT + 1;
 
   // Per-look register offsets inside a look block
   localparam [15:0] CUBE_LO_OFFSET = `ANM_REG_LOOK_CUBE_LO;
@@ -126,9 +128,9 @@ module anm_regs (
   reg [`ANM_JOB_W-1:0] staging_reg;
   reg [`ANM_JOB_W-1:0] staging_next;
   reg [`ANM_JOB_W-1:0] job_cfg_reg;
-  // The clutter map and interference fields are queued in an array of their
-  // own. Synthesis refuses a flop array of more than 4,096 bits outside the
-  // RAM wrappers, and four job words are 6,336 bits. Behind the wrapper they
+  // The clutter map, interference and stagger fields are queued in an array
+  // of their own. Synthesis refuses a flop array of more than 4,096 bits
+  // outside the RAM wrappers, and four job words are 6,600 bits. Behind the wrapper they
   // would take 25 register file macros.
   reg [TAIL_FIELDS_LSB-1:0] jobq_mem[0:QUEUE_DEPTH-1];
   reg [TAIL_FIELDS_W-1:0] jobq_tail_mem[0:QUEUE_DEPTH-1];
@@ -194,6 +196,10 @@ module anm_regs (
   wire sel_job_intf_pc = (addr == `ANM_REG_JOB_INTF_PC);
   wire sel_mask_base_lo = (addr == `ANM_REG_MASK_BASE_LO);
   wire sel_mask_base_hi = (addr == `ANM_REG_MASK_BASE_HI);
+  wire sel_job_stagger = (addr == `ANM_REG_JOB_STAGGER);
+  wire sel_job_rho1 = (addr == `ANM_REG_JOB_RHO1);
+  wire sel_job_rho2 = (addr == `ANM_REG_JOB_RHO2);
+  wire sel_job_rho3 = (addr == `ANM_REG_JOB_RHO3);
   wire [2:0] block_word = addr[4:2];
   wire sel_chmask = (addr[15:5] == CHMASK_ADDR[15:5]) && (block_word < CHMASK_WORDS) &&
       word_aligned;
@@ -210,7 +216,8 @@ module anm_regs (
       sel_job_censor || sel_job_osrank || sel_job_weights || sel_job_cap || sel_job_trows ||
       sel_job_tag || sel_rec_base_lo || sel_rec_base_hi || sel_snap_base_lo ||
       sel_snap_base_hi || sel_job_cmap || sel_job_cmap_tc || sel_job_intf || sel_job_intf_ti ||
-      sel_job_intf_pc || sel_mask_base_lo || sel_mask_base_hi || sel_chmask || sel_look || sel_cmap;
+      sel_job_intf_pc || sel_mask_base_lo || sel_mask_base_hi || sel_job_stagger || sel_job_rho1 ||
+      sel_job_rho2 || sel_job_rho3 || sel_chmask || sel_look || sel_cmap;
   wire sel_writable = sel_ctrl || sel_irq_en || sel_irq_status || sel_watchdog ||
       sel_table_addr || sel_table_data || sel_staging;
   wire mapped = sel_read_only || sel_writable;
@@ -395,6 +402,20 @@ module anm_regs (
       if (sel_mask_base_hi) begin
         staging_next[`ANM_JOB_IF_MASK] = {s_apb_pwdata[ADDR_HI_W-1:0], mask_base[31:0]};
       end
+      if (sel_job_stagger) begin
+        staging_next[`ANM_JOB_ST_MODE]  = s_apb_pwdata[`ANM_JST_MODE];
+        staging_next[`ANM_JOB_ST_FOLDS] = s_apb_pwdata[`ANM_JST_FOLDS];
+        staging_next[`ANM_JOB_ST_TAU]   = s_apb_pwdata[`ANM_JST_TAU];
+      end
+      if (sel_job_rho1) begin
+        staging_next[`ANM_JOB_ST_RHO(1)+:`ANM_RHO_W] = s_apb_pwdata[`ANM_JRHO_RHO];
+      end
+      if (sel_job_rho2) begin
+        staging_next[`ANM_JOB_ST_RHO(2)+:`ANM_RHO_W] = s_apb_pwdata[`ANM_JRHO_RHO];
+      end
+      if (sel_job_rho3) begin
+        staging_next[`ANM_JOB_ST_RHO(3)+:`ANM_RHO_W] = s_apb_pwdata[`ANM_JRHO_RHO];
+      end
       if (sel_chmask) begin
         staging_next[`ANM_JOB_CHMASK] = chmask_next[CHMASK_W-1:0];
       end
@@ -478,7 +499,9 @@ module anm_regs (
   // Result queue
   wire result_blank = blank_tested && (end_status != `ANM_RES_CONFIG);
   wire [`ANM_NBLANK_W-1:0] result_nblank = result_blank ? blank_count : {`ANM_NBLANK_W{1'b0}};
+  wire result_tovf = table_overflow && (end_status != `ANM_RES_CONFIG);
   wire [RESULT_W-1:0] result_entry = {
+    result_tovf,
     result_nblank,
     result_blank,
     sat_count,
@@ -639,6 +662,7 @@ module anm_regs (
       read_word[`ANM_RESULT_CODE] = result_head[RES_CODE_LSB+:`ANM_RES_W];
       read_word[`ANM_RESULT_OVF] = result_head[RES_OVF_BIT];
       read_word[`ANM_RESULT_BLANK] = result_head[RES_BLANK_BIT];
+      read_word[`ANM_RESULT_TOVF] = result_head[RES_TOVF_BIT];
       read_word[`ANM_RESULT_NBLANK] = result_head[RES_NBLANK_LSB+:`ANM_NBLANK_W];
       read_word[`ANM_RESULT_VALID] = !resq_empty;
     end
@@ -727,6 +751,20 @@ module anm_regs (
     end
     if (sel_mask_base_hi) begin
       read_word[ADDR_HI_W-1:0] = mask_base[`ANM_ADDR_W-1:32];
+    end
+    if (sel_job_stagger) begin
+      read_word[`ANM_JST_MODE]  = staging_reg[`ANM_JOB_ST_MODE];
+      read_word[`ANM_JST_FOLDS] = staging_reg[`ANM_JOB_ST_FOLDS];
+      read_word[`ANM_JST_TAU]   = staging_reg[`ANM_JOB_ST_TAU];
+    end
+    if (sel_job_rho1) begin
+      read_word[`ANM_JRHO_RHO] = staging_reg[`ANM_JOB_ST_RHO(1)+:`ANM_RHO_W];
+    end
+    if (sel_job_rho2) begin
+      read_word[`ANM_JRHO_RHO] = staging_reg[`ANM_JOB_ST_RHO(2)+:`ANM_RHO_W];
+    end
+    if (sel_job_rho3) begin
+      read_word[`ANM_JRHO_RHO] = staging_reg[`ANM_JOB_ST_RHO(3)+:`ANM_RHO_W];
     end
     if (sel_chmask) begin
       read_word = chmask_padded[32*block_word+:32];

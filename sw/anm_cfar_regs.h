@@ -42,8 +42,11 @@
 #define ANM_IF_TI_FRAC_BITS    16u
 #define ANM_MASK_ALIGN         64u
 #define ANM_MASK_LOOK_BYTES    64u
+#define ANM_RHO_FRAC_BITS      16u
+#define ANM_TAU_FRAC_BITS      5u
+#define ANM_TABLE_SLOTS        8u
 
-#define ANM_ID_VALUE           0x414E4D04u
+#define ANM_ID_VALUE           0x414E4D05u
 
 /* Register offsets */
 #define ANM_REG_ID             0x0000u
@@ -89,6 +92,11 @@
 #define ANM_REG_JOB_INTF_PC    0x0160u
 #define ANM_REG_MASK_BASE_LO   0x0164u
 #define ANM_REG_MASK_BASE_HI   0x0168u
+#define ANM_REG_JOB_STAGGER    0x016Cu
+#define ANM_REG_JOB_RHO1       0x0170u
+#define ANM_REG_JOB_RHO2       0x0174u
+#define ANM_REG_JOB_RHO3       0x0178u
+#define ANM_REG_JOB_RHO(l)     (ANM_REG_JOB_RHO1 + 4u * ((uint32_t)(l) - 1u))
 
 /* Per-look address blocks, look l at ANM_REG_LOOK0 + l * ANM_REG_LOOK_STRIDE */
 #define ANM_REG_LOOK0          0x0180u
@@ -170,6 +178,7 @@
 #define ANM_RESULT_CODE_MASK     0x00000007u
 #define ANM_RESULT_OVF           (1u << 8)
 #define ANM_RESULT_BLANK         (1u << 9)
+#define ANM_RESULT_TOVF          (1u << 10)
 #define ANM_RESULT_NBLANK_SHIFT  16u
 #define ANM_RESULT_NBLANK_MASK   0x0FFF0000u
 #define ANM_RESULT_VALID         (1u << 31)
@@ -212,7 +221,10 @@
 #define ANM_CFGERR_ICROSS      (1u << 16)
 #define ANM_CFGERR_IEST        (1u << 17)
 #define ANM_CFGERR_IALIGN      (1u << 18)
-#define ANM_CFGERR_ALL         0x0007FFFFu
+#define ANM_CFGERR_SLOOKS      (1u << 19)
+#define ANM_CFGERR_SPOOL       (1u << 20)
+#define ANM_CFGERR_SALIAS      (1u << 21)
+#define ANM_CFGERR_ALL         0x003FFFFFu
 
 /* Estimators */
 #define ANM_EST_CA             0u
@@ -295,6 +307,15 @@
 #define ANM_IF_ABSOLUTE        1u
 #define ANM_IF_CROSS           2u
 
+/* JOB_STAGGER and JOB_RHO1 to JOB_RHO3 */
+#define ANM_JST_MODE           (1u << 0)
+#define ANM_JST_FOLDS_SHIFT    8u
+#define ANM_JST_FOLDS_MASK     0x00000700u
+#define ANM_JST_TAU_SHIFT      16u
+#define ANM_JST_TAU_MASK       0x00FF0000u
+#define ANM_JRHO_RHO_SHIFT     0u
+#define ANM_JRHO_RHO_MASK      0x0003FFFFu
+
 /* Channel mask, a set bit includes the channel in the sum */
 #define ANM_CHMASK_WORD(c)     ((uint32_t)(c) / 32u)
 #define ANM_CHMASK_BIT(c)      (1u << ((uint32_t)(c) % 32u))
@@ -321,6 +342,10 @@
 #define ANM_REC_DOPPLER_MASK   0x01FF0000u
 #define ANM_REC_BLANK_SHIFT    28u
 #define ANM_REC_BLANK_MASK     0xF0000000u
+#define ANM_REC_NACC_SHIFT     10u
+#define ANM_REC_NACC_MASK      0x00003C00u
+#define ANM_REC_MATCHED_SHIFT  25u
+#define ANM_REC_MATCHED_MASK   0x0E000000u
 
 #define ANM_REC_W_INFO         1u
 #define ANM_REC_SNR_SHIFT      0u
@@ -333,6 +358,10 @@
 #define ANM_REC_CUT_ZERO       (1u << 25)
 #define ANM_REC_FP_HI_SHIFT    28u
 #define ANM_REC_FP_HI_MASK     0x30000000u
+#define ANM_REC_STATE_SHIFT    26u
+#define ANM_REC_STATE_MASK     0x0C000000u
+#define ANM_REC_FOLD_SHIFT     28u
+#define ANM_REC_FOLD_MASK      0xF0000000u
 
 #define ANM_REC_W_OFFSET       2u
 #define ANM_REC_ROFF_SHIFT     0u
@@ -344,6 +373,18 @@
 #define ANM_REC_W_FP_LO        3u
 #define ANM_REC_W_CUT0         4u
 #define ANM_REC_W_CUT(l)       (ANM_REC_W_CUT0 + (uint32_t)(l))
+
+/* Stagger records: word 3 holds the matched cell of looks 1 to 3 */
+#define ANM_REC_W_MATCH        3u
+#define ANM_REC_MATCH_D_SHIFT(l)    (10u * ((uint32_t)(l) - 1u))
+#define ANM_REC_MATCH_D_MASK(l)     (0xFFu << ANM_REC_MATCH_D_SHIFT(l))
+#define ANM_REC_MATCH_STEP_SHIFT(l) (10u * ((uint32_t)(l) - 1u) + 8u)
+#define ANM_REC_MATCH_STEP_MASK(l)  (0x3u << ANM_REC_MATCH_STEP_SHIFT(l))
+
+/* Stagger states (STATE) */
+#define ANM_ST_UNRESOLVED      0u
+#define ANM_ST_RESOLVED        1u
+#define ANM_ST_AMBIGUOUS       2u
 
 #define ANM_SNR_FRAC           8u
 #define ANM_SNR_MAX            0x7FFF

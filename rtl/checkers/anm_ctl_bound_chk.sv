@@ -33,7 +33,8 @@ module anm_ctl_bound_chk #(
     input logic                  gth_idle,
     input logic                  cm_idle,
     input logic                  intf_done,
-    input logic                  intf_idle
+    input logic                  intf_idle,
+    input logic                  dres_idle
 );
 
   // The proof adds the peer's drain latency to the sequencer's own share
@@ -43,7 +44,6 @@ module anm_ctl_bound_chk #(
   localparam int TABLE_DRAIN = 3;
 
   logic job_open;
-  logic [2:0] job_age;
   logic budget_set;
   logic [31:0] watch;
   logic command_seen;
@@ -52,12 +52,12 @@ module anm_ctl_bound_chk #(
   logic [2:0] unwind_age;
 
   wire stop_event = job_open && (abort_req || rd_err_valid || wr_err_valid);
-  wire all_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle && cm_idle && intf_idle;
+  wire all_idle = rd_idle && wr_idle && int_idle && rb_idle && gth_idle && cm_idle && intf_idle &&
+      dres_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_open <= 1'b0;
-      job_age <= '0;
       budget_set <= 1'b0;
       watch <= '0;
       command_seen <= 1'b0;
@@ -69,12 +69,6 @@ module anm_ctl_bound_chk #(
         job_open <= 1'b1;
       end else if (job_end) begin
         job_open <= 1'b0;
-      end
-
-      if (job_start) begin
-        job_age <= 3'd1;
-      end else if (job_open && job_age != 3'd7) begin
-        job_age <= job_age + 1'b1;
       end
 
       if (job_start) begin
@@ -135,12 +129,12 @@ module anm_ctl_bound_chk #(
 
   // Every config check, recomputed from the job word with the limits of the
   // register map. Bit b is check b of CFG_ERR.
-  function automatic logic [18:0] config_checks(input logic [`ANM_JOB_W-1:0] cfg);
+  function automatic logic [21:0] config_checks(input logic [`ANM_JOB_W-1:0] cfg);
     int looks, range_cells, doppler, tr, gr, td, gd, est, fuse_k, osk, cap, cmode, cshift, imode;
-    bit pooled, cm_reads, cm_writes;
+    bit pooled, cm_reads, cm_writes, stagger;
     logic [39:0] base;
     logic [31:0] stride;
-    logic [18:0] bad;
+    logic [21:0] bad;
     looks = int'(cfg[`ANM_JOB_LOOKS]);
     range_cells = int'(cfg[`ANM_JOB_RANGE]);
     doppler = int'(cfg[`ANM_JOB_DOPPLER]);
@@ -165,7 +159,8 @@ module anm_ctl_bound_chk #(
     bad[4] = range_cells < 2 * (tr + gr) + 1;
     bad[5] = 2 * (td + gd) + 1 > doppler;
     bad[6] = (est > 8);
-    bad[7] = !pooled && ((fuse_k == 0) || (fuse_k > looks));
+    stagger = cfg[`ANM_JOB_ST_MODE];
+    bad[7] = !pooled && !stagger && ((fuse_k == 0) || (fuse_k > looks));
     bad[8] = ((est == 5) || (est == 6)) && ((osk == 0) || (osk > 2 * tr));
     if ((est == 7) || (est == 8)) bad[8] = (osk == 0) || (osk > 2 * tr + 2 * td);
     bad[9] = (cap == 0) || (cap > 4096);
@@ -198,10 +193,46 @@ module anm_ctl_bound_chk #(
     bad[16] = (imode == 2) && (looks < 2);
     bad[17] = (imode != 0) && ((est == 3) || (pooled && (est != 0) && (est != 4)));
     bad[18] = (imode != 0) && (base[5:0] != 0);
+    bad[19] = stagger && (looks < 2);
+    bad[20] = stagger && pooled;
+    bad[21] = stagger && (looks >= 2) && fold_alias(cfg);
     return bad;
   endfunction
 
-  wire [18:0] checks_expected = config_checks(job_cfg);
+  // Fold check: some h in 1 to 2M brings K_l(h) within 2*tau of 0 in every
+  // look l = 1 to min(L, 4)-1, in units of 2^-16 bin modulo Q = D*2^16
+  function automatic bit fold_alias(input logic [`ANM_JOB_W-1:0] cfg);
+    longint q, limit, shift, fold, distance;
+    int looks, folds;
+    bit every;
+    looks = int'(cfg[`ANM_JOB_LOOKS]);
+    folds = int'(cfg[`ANM_JOB_ST_FOLDS]);
+    q = longint'(cfg[`ANM_JOB_DOPPLER]) * 65536;
+    limit = longint'(cfg[`ANM_JOB_ST_TAU]) * 4096;
+    fold_alias = 1'b0;
+    for (int h = 1; h <= 2 * folds; h++) begin
+      every = 1'b1;
+      for (int l = 1; l < `ANM_MAX_LOOKS; l++) begin
+        if (l < looks) begin
+          shift = (longint'(cfg[`ANM_JOB_DOPPLER]) * longint'(cfg[`ANM_JOB_ST_RHO(l)+:`ANM_RHO_W]))
+              % q;
+          fold = (longint'(h) * shift) % q;
+          distance = (fold < q - fold) ? fold : q - fold;
+          if (distance > limit) every = 1'b0;
+        end
+      end
+      if (every) fold_alias = 1'b1;
+    end
+  endfunction
+
+  // The fold check of a job with no Doppler rows has no modulus, so its bit
+  // is not compared
+  wire alias_defined = (job_cfg[`ANM_JOB_DOPPLER] != '0);
+  wire [21:0] checks_compared = alias_defined ? 22'h3F_FFFF :
+      ~(22'd1 << `ANM_CFGERR_SALIAS);
+  wire [21:0] checks_expected = config_checks(job_cfg);
+  wire stagger_job = job_cfg[`ANM_JOB_ST_MODE];
+  wire [31:0] config_age = stagger_job ? 32'(3 + `ANM_ST_CHECK_CYCLES) : 32'd3;
 
   // Watchdog
   a_watchdog_unwind :
@@ -239,18 +270,14 @@ module anm_ctl_bound_chk #(
   else $error("job_end with no status");
 
   // Config errors
-  a_config_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      config_end |-> !command_seen && !rd0_cmd_valid && job_age == 3'd3)
-  else $error("config error end late or after a read command");
-
   a_bad_job_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) job_open && job_bad |-> !rd0_cmd_valid)
   else $error("read command in a job that fails its config check");
 
   a_config_bits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      config_end |-> cfg_err == `ANM_CFGERR_W'(checks_expected) && checks_expected != '0)
+      config_end |-> (cfg_err & checks_compared) == (checks_expected & checks_compared) &&
+          cfg_err != '0)
   else $error("CFG_ERR %h at a CONFIG end, the checks give %h", $sampled(cfg_err),
               $sampled(checks_expected));
 
@@ -358,6 +385,7 @@ module anm_ctl_bound_chk #(
     doppler = 32'(cfg[`ANM_JOB_DOPPLER]);
     copy = 32'(TROW_ENTRIES + 3) + (cfg[`ANM_JOB_POOLED] ? 32'(POOL_ENTRIES) : 32'd0);
     if (copy < 32'(KP_ENTRIES + 1)) copy = 32'(KP_ENTRIES + 1);
+    if (cfg[`ANM_JOB_ST_MODE]) copy += 32'(`ANM_ST_CHECK_CYCLES);
     row_commands = '0;
     for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
       if (32'(l) < looks) begin
@@ -421,6 +449,13 @@ module anm_ctl_bound_chk #(
       job_cfg, window_rows, cmd_wait_max, ack_gap_max, frame_drain
   ))
   else $error("DONE job ended past its bound");
+
+  // A config error ends the job at the check, or after the fold check of a
+  // stagger job
+  a_config_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      config_end |-> !command_seen && !rd0_cmd_valid && age == config_age)
+  else $error("config error end late or after a read command");
 
   // Watchdog, abort and bus error bounds: B + drain + 3 from the start, and
   // drain + 3 from the first abort or error, with the drain measured here as
@@ -493,5 +528,6 @@ bind anm_ctl anm_ctl_bound_chk #(
     .gth_idle       (gth_idle),
     .cm_idle        (cm_idle),
     .intf_done      (intf_done),
-    .intf_idle      (intf_idle)
+    .intf_idle      (intf_idle),
+    .dres_idle      (dres_idle)
 );

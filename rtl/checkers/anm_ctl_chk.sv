@@ -6,7 +6,7 @@ module anm_ctl_chk (
     input logic                      clk,
     input logic                      rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the estimator, window, rank, size and interference fields are checked
+    // Only the estimator, window, rank, size, interference and stagger fields are checked
     input logic [    `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                      job_pending,
@@ -37,7 +37,9 @@ module anm_ctl_chk (
     input logic                      intf_done,
     input logic [`ANM_DOPPLER_W-1:0] gen_row_reg,
     input logic [`ANM_DOPPLER_W-1:0] last_row_reg,
-    input logic                      gen_row_last_reg
+    input logic                      gen_row_last_reg,
+    input logic                      st_check_done,
+    input logic                      dres_idle
 );
 
   // Job bookkeeping
@@ -198,6 +200,39 @@ module anm_ctl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) job_run && intf_done_seen |-> intf_done)
   else $error("intf_done fell within a job");
 
+  // job_clear is one pulse at the check, and one more at the end of an unwound job
+  logic clear_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      clear_seen <= 1'b0;
+    end else if (job_clear) begin
+      clear_seen <= 1'b1;
+    end
+  end
+
+  a_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) job_clear |=> !job_clear)
+  else $error("job_clear longer than one cycle");
+
+  a_clear_once :
+  assert property (@(posedge clk) disable iff (!rst_n) job_clear && !job_end |-> !clear_seen)
+  else $error("second job_clear before the job end");
+
+  // A stagger job copies and runs only once the fold check is done, and its
+  // frame completes only once dres is idle
+  wire stagger_job = job_cfg[`ANM_JOB_ST_MODE];
+
+  a_fold_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stagger_job && (sh_wr_en || kp_wr_en || job_run) |-> st_check_done)
+  else $error("stagger job copied or ran before the fold check was done");
+
+  a_dres_idle_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end && end_status == `ANM_RES_DONE |-> dres_idle)
+  else $error("job ended DONE with dres busy");
+
   // Table port
   a_table_owned :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_rd_en |-> table_busy)
@@ -294,5 +329,7 @@ bind anm_ctl anm_ctl_chk u_ctl_chk (
     .intf_done       (intf_done),
     .gen_row_reg     (gen_row_reg),
     .last_row_reg    (last_row_reg),
-    .gen_row_last_reg(gen_row_last_reg)
+    .gen_row_last_reg(gen_row_last_reg),
+    .st_check_done   (st_check_done),
+    .dres_idle       (dres_idle)
 );

@@ -35,7 +35,9 @@ module anm_regs_chk (
     input logic                       blank_tested,
     input logic [  `ANM_NBLANK_W-1:0] blank_count,
     input logic                       result_blank,
-    input logic [  `ANM_NBLANK_W-1:0] result_nblank
+    input logic [  `ANM_NBLANK_W-1:0] result_nblank,
+    input logic                       table_overflow,
+    input logic                       result_tovf
 );
 
   // APB
@@ -111,9 +113,9 @@ module anm_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_source <= `ANM_ERR_SRC_MASK)
   else $error("error source code out of range");
 
-  // Interference staging registers: a model of each, reset to 0 and
-  // written by every completed full-strobe write, against every read
-  localparam int IF_REGS = 9;
+  // Interference and stagger staging registers: a model of each, reset to 0
+  // and written by every completed full-strobe write, against every read
+  localparam int IF_REGS = 13;
   logic [31:0] if_addr [IF_REGS];
   logic [31:0] if_mask [IF_REGS];
   logic [31:0] if_model[IF_REGS];
@@ -132,6 +134,12 @@ module anm_regs_chk (
     for (int l = 0; l < 4; l++) begin
       if_addr[5+l] = 32'(`ANM_REG_LOOK0) + 32'(l) * 32'h20 + 32'(`ANM_REG_LOOK_NFLOOR);
       if_mask[5+l] = 32'hFFFF_FFFF;
+    end
+    if_addr[9] = 32'(`ANM_REG_JOB_STAGGER);
+    if_mask[9] = 32'h00FF_0701;
+    for (int l = 0; l < 3; l++) begin
+      if_addr[10+l] = 32'(`ANM_REG_JOB_RHO1) + 32'(l) * 32'h4;
+      if_mask[10+l] = 32'h0003_FFFF;
     end
   end
 
@@ -165,6 +173,16 @@ module anm_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_done && paddr[15:7] == 9'(`ANM_REG_LOOK0 >> 7) && paddr[4:0] == 5'h1C |-> pslverr)
   else $error("offset 0x1C of a look block answered without PSLVERR");
+
+  a_stagger_gap_unmapped :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_done && paddr == 16'h017C |-> pslverr)
+  else $error("offset 0x17C answered without PSLVERR");
+
+  // Match table overflow, sampled at job end and never for a CONFIG result
+  a_result_tovf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end |-> result_tovf == (table_overflow && end_status != `ANM_RES_CONFIG))
+  else $error("result TOVF is not the table overflow sampled at job end");
 
   // Result blanking fields, sampled at job end
   a_result_blank :
@@ -221,5 +239,7 @@ bind anm_regs anm_regs_chk u_regs_chk (
     .blank_tested    (blank_tested),
     .blank_count     (blank_count),
     .result_blank    (result_blank),
-    .result_nblank   (result_nblank)
+    .result_nblank   (result_nblank),
+    .table_overflow  (table_overflow),
+    .result_tovf     (result_tovf)
 );

@@ -28,7 +28,8 @@ module anm_ctl_formal #(
     input logic                     scan_done_in,
     input logic                     frame_done_in,
     input logic                     intf_done_in,
-    input logic [              6:0] idle_in,
+    input logic [              7:0] idle_in,
+    input logic                     alias_in,
     input logic [`ANM_TENTRY_W-1:0] table_data_in,
 
     // Job fields, sampled at job_start
@@ -51,7 +52,8 @@ module anm_ctl_formal #(
     input logic [ 3:0] cm_in_misaligned_in,
     input logic [ 3:0] cm_out_misaligned_in,
     input logic [ 1:0] imode_in,
-    input logic        mask_misaligned_in
+    input logic        mask_misaligned_in,
+    input logic        stagger_in
 );
 
   localparam int LOOKS = `ANM_MAX_LOOKS;
@@ -70,6 +72,8 @@ module anm_ctl_formal #(
   // The column tests end within T_TEST = L*R + TEST_SLACK cycles of the last
   // pass-1 word, which comes before the last map row ack
   localparam int TEST_SLACK = 26;
+  // The fold check of a stagger job ends this many cycles after job_clear
+  localparam int FOLD_CYCLES = `ANM_ST_CHECK_CYCLES;
 
   // Bounds under proof. After an abort or bus error the job ends within
   // DRAIN cycles, where a stop in the load cycle is the slowest by one. With
@@ -108,6 +112,7 @@ module anm_ctl_formal #(
   logic [3:0] cm_out_misaligned_reg;
   logic [1:0] imode_reg;
   logic mask_misaligned_reg;
+  logic stagger_reg;
 
   wire job_start;
 
@@ -133,6 +138,7 @@ module anm_ctl_formal #(
       cm_out_misaligned_reg <= cm_out_misaligned_in;
       imode_reg      <= imode_in;
       mask_misaligned_reg <= mask_misaligned_in;
+      stagger_reg    <= stagger_in;
     end
   end
 
@@ -176,10 +182,27 @@ module anm_ctl_formal #(
     job_cfg[`ANM_JOB_CM_SHIFT] = cm_shift_reg;
     job_cfg[`ANM_JOB_IF_MODE] = imode_reg;
     job_cfg[`ANM_JOB_IF_MASK] = {33'd0, 1'b1, mask_misaligned_reg, 5'd0};
+    job_cfg[`ANM_JOB_ST_MODE] = stagger_reg;
   end
 
-  // Design
+  // dres fold check: done exactly FOLD_CYCLES cycles after job_clear and
+  // until the next one, with a free verdict
+  logic [4:0] fold_wait_reg;
   wire job_clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fold_wait_reg <= '0;
+    end else if (job_clear) begin
+      fold_wait_reg <= 5'd1;
+    end else if (fold_wait_reg != '0 && fold_wait_reg != 5'(FOLD_CYCLES)) begin
+      fold_wait_reg <= fold_wait_reg + 1'b1;
+    end
+  end
+
+  wire st_check_done = (fold_wait_reg == 5'(FOLD_CYCLES));
+
+  // Design
   wire unwind;
   wire job_end;
   wire [`ANM_RES_W-1:0] end_status;
@@ -253,7 +276,10 @@ module anm_ctl_formal #(
       .gth_idle       (idle_in[4]),
       .cm_idle        (idle_in[5]),
       .intf_done      (intf_done_in),
-      .intf_idle      (idle_in[6])
+      .intf_idle      (idle_in[6]),
+      .st_check_done  (st_check_done),
+      .st_alias       (alias_in),
+      .dres_idle      (idle_in[7])
   );
 
   // Job bookkeeping. A job is open from the cycle after job_start up to and
@@ -515,10 +541,13 @@ module anm_ctl_formal #(
       (blank_job && (est_reg == 4'd3 || (pooled_reg && est_reg != 4'd0 && est_reg != 4'd4))) ||
       (blank_job && mask_misaligned_reg);
 
+  // Stagger: fewer than two looks or pooled fusion
+  wire stagger_bad = stagger_reg && ((looks_reg < 3'd2) || pooled_reg);
+
   wire job_bad = (looks_reg == 3'd0) || (looks_reg > 3'(LOOKS)) || (range_reg == '0) ||
       (range_reg > 10'(MAX_RANGE)) || (doppler_reg == '0) || (doppler_reg > 9'(MAX_DOPPLER)) ||
       (cap_reg == '0) || (cap_reg > 13'(`ANM_MAX_CAP)) || (est_reg > 4'd8) || short_stride ||
-      misaligned_reg || cm_bad || osk_bad || blank_bad;
+      misaligned_reg || cm_bad || osk_bad || blank_bad || stagger_bad;
 
   wire config_end = job_end && (end_status == `ANM_RES_CONFIG);
 
@@ -544,9 +573,14 @@ module anm_ctl_formal #(
   logic [BOUND_W-1:0] ack_rows;
   logic [BOUND_W-1:0] done_bound;
 
+  // A stagger job starts its copy FOLD_CYCLES later
+  wire [BOUND_W-1:0] fold_delay = stagger_reg ? BOUND_W'(FOLD_CYCLES) : '0;
+  wire [BOUND_W-1:0] copy_origin = BOUND_W'(3) + fold_delay;
+
   always_comb begin
     copy_cycles = BOUND_W'(TROW_ENTRIES + 3) + (pooled_reg ? BOUND_W'(POOL_ENTRIES) : '0);
     if (copy_cycles < BOUND_W'(KP_ENTRIES + 1)) copy_cycles = BOUND_W'(KP_ENTRIES + 1);
+    copy_cycles = copy_cycles + fold_delay;
     row_commands = '0;
     for (int l = 0; l < LOOKS; l++) begin
       if (3'(l) < looks_reg) begin
@@ -600,7 +634,8 @@ module anm_ctl_formal #(
 
       // 4. A config error ends the job at the check, with no read command
       p_config_quiet : assert (!config_end || (!command_seen_reg && !rd0_cmd_valid));
-      p_config_early : assert (!config_end || job_age_reg == 3'd3);
+      p_config_early :
+      assert (!config_end || (stagger_reg ? age_reg == 16'(3 + FOLD_CYCLES) : job_age_reg == 3'd3));
       p_bad_job_quiet : assert (!job_open_reg || !job_bad || !rd0_cmd_valid);
       p_bad_job_not_done :
       assert (!job_open_reg || !job_bad || !job_end || end_status != `ANM_RES_DONE);
@@ -630,23 +665,38 @@ module anm_ctl_formal #(
   localparam [2:0] S_RUN = 3'd4;
   localparam [2:0] S_UNWIND = 3'd5;
   localparam [2:0] S_END = 3'd6;
+  localparam [2:0] S_FOLD = 3'd7;
 
   wire [2:0] state = u_ctl.state_reg;
   wire [`ANM_RES_W-1:0] cause = u_ctl.cause_reg;
   wire cause_none = (cause == `ANM_RES_NONE);
-  wire live = (state == S_LOAD) || (state == S_CHECK) || (state == S_COPY) || (state == S_RUN);
+  wire live = (state == S_LOAD) || (state == S_CHECK) || (state == S_FOLD) || (state == S_COPY) ||
+      (state == S_RUN);
   wire copy_idle = !u_ctl.copy_issue_reg && !u_ctl.pipe_valid_reg && !u_ctl.sh_wr_en_reg;
   wire cfg_clean = (u_ctl.cfg_err_reg == '0);
+  // The alias bit joins the config errors at the fold verdict
+  localparam [`ANM_CFGERR_W-1:0] ALIAS_BIT = `ANM_CFGERR_W'(1) << `ANM_CFGERR_SALIAS;
+  wire [`ANM_CFGERR_W-1:0] cfg_err_early = u_ctl.cfg_err_reg & ~ALIAS_BIT;
   wire status_config = (u_ctl.status_reg == `ANM_RES_CONFIG);
 
   always_comb begin
     if (rst_n && REACH == 0) begin
-      h_state : assert (state <= S_END);
+      h_state : assert (state <= S_FOLD);
       h_open : assert (job_open_reg == (state != S_IDLE));
       h_age_load : assert (state != S_LOAD || job_age_reg == 3'd1);
       h_age_check : assert (state != S_CHECK || job_age_reg == 3'd2);
+      h_fold_stagger : assert (state != S_FOLD || stagger_reg);
+      h_fold_age :
+      assert (state != S_FOLD || (fold_wait_reg != '0 && fold_wait_reg <= 5'(FOLD_CYCLES) &&
+                                  age_reg == 16'(fold_wait_reg) + 16'd2));
+      h_fold_busy :
+      assert (state != S_FOLD || (u_ctl.table_busy_reg && !u_ctl.kp_active_reg &&
+                                  !u_ctl.kp_wr_en_reg));
+      h_fold_alias :
+      assert (!(state == S_CHECK || state == S_FOLD || state == S_COPY || state == S_RUN) ||
+              !u_ctl.cfg_err_reg[`ANM_CFGERR_SALIAS]);
       h_cause_load : assert (state != S_LOAD || cause_none);
-      h_cause_run : assert (!(state == S_COPY || state == S_RUN) || cause_none);
+      h_cause_run : assert (!(state == S_FOLD || state == S_COPY || state == S_RUN) || cause_none);
       h_cause_unwind : assert (state != S_UNWIND || !cause_none);
       h_cause_kind :
       assert (cause_none || cause == `ANM_RES_BUS || cause == `ANM_RES_TIMEOUT ||
@@ -666,7 +716,8 @@ module anm_ctl_formal #(
 
       // Stop and drain
       h_stop_live :
-      assert (!stop_seen_reg || !(state == S_LOAD || state == S_COPY || state == S_RUN));
+      assert (!stop_seen_reg ||
+              !(state == S_LOAD || state == S_FOLD || state == S_COPY || state == S_RUN));
       h_stop_check :
       assert (!stop_seen_reg || state != S_CHECK || (stop_age_reg == 4'd1 && !cause_none));
       h_stop_unwind :
@@ -679,33 +730,36 @@ module anm_ctl_formal #(
       h_unwind_table : assert (state != S_UNWIND || unwind_age_reg < 3'd3 || !u_ctl.table_busy_reg);
       h_copy_busy : assert (state != S_COPY || u_ctl.table_busy_reg || copy_idle);
       h_copy_idle :
-      assert (!(state == S_IDLE || state == S_LOAD || state == S_CHECK ||
+      assert (!(state == S_IDLE || state == S_LOAD || state == S_CHECK || state == S_FOLD ||
                               state == S_RUN || state == S_END) || copy_idle);
 
       // Commands and config errors
       h_cmd_run : assert (!rd0_cmd_valid || state == S_RUN);
       h_cmd_early :
-      assert (!(state == S_LOAD || state == S_CHECK || state == S_COPY) || !command_seen_reg);
+      assert (!(state == S_LOAD || state == S_CHECK || state == S_FOLD || state == S_COPY) ||
+              !command_seen_reg);
       h_cmd_clean : assert (!command_seen_reg || cfg_clean);
       h_run_early :
-      assert (!(state == S_LOAD || state == S_CHECK || state == S_COPY) || !run_seen_reg);
+      assert (!(state == S_LOAD || state == S_CHECK || state == S_FOLD || state == S_COPY) ||
+              !run_seen_reg);
       h_run_clean : assert (!run_seen_reg || cfg_clean);
       h_run_table : assert (state != S_RUN || !u_ctl.table_busy_reg);
       h_run_kp : assert (state != S_RUN || (!u_ctl.kp_active_reg && !u_ctl.kp_wr_en_reg));
       h_row_last :
-      assert (!(state == S_COPY || state == S_RUN) ||
+      assert (!(state == S_FOLD || state == S_COPY || state == S_RUN) ||
               u_ctl.gen_row_last_reg == (u_ctl.gen_row_reg == u_ctl.last_row_reg));
       h_cfg_run : assert (!(state == S_COPY || state == S_RUN) || cfg_clean);
       h_cfg_bad : assert (!job_bad || state == S_IDLE || state == S_LOAD || !cfg_clean);
       h_end_config :
       assert (state != S_END || !status_config ||
-              (job_age_reg == 3'd3 && !command_seen_reg && !run_seen_reg));
+              ((stagger_reg ? age_reg == 16'(3 + FOLD_CYCLES) : job_age_reg == 3'd3) &&
+               !command_seen_reg && !run_seen_reg));
       h_end_clean : assert (state != S_END || u_ctl.status_reg != `ANM_RES_DONE || cfg_clean);
 
       // Blanking
       h_blank_reg : assert (!job_open_reg || state == S_LOAD || u_ctl.blank_reg == blank_job);
       h_blank_need :
-      assert (!(state == S_COPY || state == S_RUN) || !blank_job ||
+      assert (!((state == S_FOLD && cfg_clean) || state == S_COPY || state == S_RUN) || !blank_job ||
               (u_ctl.ack_need_reg == u_ctl.ack_total_reg &&
                u_ctl.ack_total_reg == 11'(pass1_rows)));
       h_blank_acks :
@@ -770,7 +824,7 @@ module anm_ctl_formal #(
                kp_product_reg <= kp_top && kp_product_reg + {8'd0, rank_span} > kp_top));
       p_kp_length : assert (!job_run || kp_count_reg == 8'(KP_ENTRIES));
 
-      h_kp_check : assert (!kp_loaded || u_ctl.cfg_err_reg == u_ctl.check);
+      h_kp_check : assert (!kp_loaded || cfg_err_early == u_ctl.check);
       h_kp_span :
       assert (!kp_loaded || !rank_job ||
               (u_ctl.kp_span_reg == rank_span && u_ctl.kp_step_reg == kp_step));
@@ -924,8 +978,8 @@ module anm_ctl_formal #(
           assert (!budget_set_reg || age > 16'(done_bound) ||
                   {16'd0, age_reg} + watch_reg == budget_reg + 32'd1 ||
                   (watch_reg == '0 && {16'd0, age_reg} > budget_reg));
-          assert (!live || cfg_clean || state == S_LOAD || state == S_CHECK);
-          assert (state == S_LOAD || u_ctl.cfg_err_reg == u_ctl.check);
+          assert (!live || cfg_clean || state == S_LOAD || state == S_CHECK || state == S_FOLD);
+          assert (state == S_LOAD || cfg_err_early == u_ctl.check);
           assert (stop_seen_reg || !budget_late || age > 16'(done_bound) || cause_none);
 
           if (run_bound) begin
@@ -937,26 +991,28 @@ module anm_ctl_formal #(
               assert (BOUND_W'(u_ctl.ack_need_reg) == (blank_job ? row_total : look_count));
               assert (acks_seen_reg == '0 && test_wait_reg == '0);
               assert (!u_ctl.kp_active_reg || (u_ctl.kp_n_reg <= 7'(KP_ENTRIES - 1) &&
-                      age == BOUND_W'(3) + BOUND_W'(u_ctl.kp_n_reg)));
+                      age == copy_origin + BOUND_W'(u_ctl.kp_n_reg)));
               assert (u_ctl.kp_active_reg || !u_ctl.kp_wr_en_reg ||
-                      age == BOUND_W'(3 + KP_ENTRIES));
-              assert (u_ctl.kp_active_reg || u_ctl.kp_wr_en_reg || age > BOUND_W'(3 + KP_ENTRIES));
+                      age == copy_origin + BOUND_W'(KP_ENTRIES));
+              assert (u_ctl.kp_active_reg || u_ctl.kp_wr_en_reg ||
+                      age > copy_origin + BOUND_W'(KP_ENTRIES));
               assert (!u_ctl.init_active_reg || (u_ctl.init_step_reg <= 4'd9 &&
-                      age == BOUND_W'(3) + BOUND_W'(u_ctl.init_step_reg)));
-              assert (u_ctl.init_active_reg || age > BOUND_W'(12));
+                      age == copy_origin + BOUND_W'(u_ctl.init_step_reg)));
+              assert (u_ctl.init_active_reg || age > copy_origin + BOUND_W'(9));
               assert (!u_ctl.copy_issue_reg || (!u_ctl.copy_pooled_reg || pooled_reg));
               assert (!u_ctl.copy_issue_reg ||
                       (u_ctl.copy_pooled_reg ? u_ctl.copy_index_reg <= 9'(POOL_ENTRIES - 1) :
                                                u_ctl.copy_index_reg <= 9'(TROW_ENTRIES - 1)));
               assert (!u_ctl.copy_issue_reg ||
-                      age == BOUND_W'(3) + BOUND_W'(u_ctl.copy_index_reg) +
+                      age == copy_origin + BOUND_W'(u_ctl.copy_index_reg) +
                              (u_ctl.copy_pooled_reg ? BOUND_W'(TROW_ENTRIES) : '0));
               assert (u_ctl.copy_issue_reg || !u_ctl.pipe_valid_reg ||
-                      age == BOUND_W'(3) + table_entries);
+                      age == copy_origin + table_entries);
               assert (u_ctl.pipe_valid_reg || !u_ctl.sh_wr_en_reg ||
-                      age == BOUND_W'(4) + table_entries);
-              assert (!u_ctl.table_busy_reg || !copy_idle || age == BOUND_W'(5) + table_entries);
-              assert (u_ctl.table_busy_reg || age > BOUND_W'(5) + table_entries);
+                      age == copy_origin + BOUND_W'(1) + table_entries);
+              assert (!u_ctl.table_busy_reg || !copy_idle ||
+                      age == copy_origin + BOUND_W'(2) + table_entries);
+              assert (u_ctl.table_busy_reg || age > copy_origin + BOUND_W'(2) + table_entries);
               assert (u_ctl.table_busy_reg || copy_idle);
               assert (age <= BOUND_W'(3) + copy_cycles);
             end
@@ -1007,6 +1063,28 @@ module anm_ctl_formal #(
     end
   endgenerate
 
+  // The fold check wait of a stagger job holds what S_CHECK set up for the
+  // copy and the run, which k-induction cannot see across its 16 cycles
+  always_comb begin
+    if (rst_n && REACH == 0 && state == S_FOLD) begin
+      h_fold_gen :
+      assert (gen_phase == P_CUBE && gen_look == '0 && gen_fill == '0 && gen_cell == '0 &&
+              !rd0_cmd_valid && u_ctl.from_row_base_reg);
+      h_fold_need :
+      assert (u_ctl.ack_need_reg == (u_ctl.blank_reg ? u_ctl.ack_total_reg : 11'(looks_reg)));
+      h_fold_acks : assert (acks_saturated || u_ctl.ack_count_reg <= 11'(acks_seen_reg));
+      h_fold_kp :
+      assert (kp_count_reg == '0 && kp_product_reg == '0 && kp_top_reg == '0 &&
+              kp_last_reg == '0);
+      if (PROGRESS != 0 && sized_job && run_bound) begin
+        h_fold_progress :
+        assert (u_ctl.ack_count_reg == '0 && acks_owed_reg == '0 && readback_rows_reg == '0 &&
+                done_wait_reg == '0 && cmd_wait_reg == '0 && acks_seen_reg == '0 &&
+                test_wait_reg == '0 && ack_wait_reg == '0);
+      end
+    end
+  end
+
   // Reach goals, run as BMC tasks that expect a failure: a frame that
   // completes, a config error, a timeout, an abort and a bus error each
   // after the first read command, a config error with the clutter shift
@@ -1020,6 +1098,8 @@ module anm_ctl_formal #(
   wire reach_cm_config = reach_config && cfg_err[`ANM_CFGERR_CSHIFT] && cfg_err[`ANM_CFGERR_CALIGN];
   wire reach_two_d = reach_done && two_d_job && ({1'b0, osk_reg} > {1'b0, tr_reg, 1'b0});
   wire reach_blank = reach_done && blank_job;
+  wire reach_stagger = reach_done && stagger_reg;
+  wire reach_alias = reach_config && cfg_err[`ANM_CFGERR_SALIAS] && stagger_reg;
 
   // A blanking job stopped between its passes
   logic between_stop_reg;
@@ -1048,6 +1128,8 @@ module anm_ctl_formal #(
         7: r_two_d : assert (!reach_two_d);
         8: r_blank : assert (!reach_blank);
         9: r_blank_stop : assert (!reach_blank_stop);
+        10: r_stagger : assert (!reach_stagger);
+        11: r_alias : assert (!reach_alias);
         default: ;
       endcase
     end

@@ -15,7 +15,10 @@
 # timeout, an abort and a bus error each after the first read command, a
 # config error that reports the clutter shift and base checks together, a
 # completed OS2D or CMLD2D frame with a rank above 2*Tr, a completed
-# blanking frame, and a blanking job stopped between its passes.
+# blanking frame, a blanking job stopped between its passes, a completed
+# stagger frame and a stagger job that fails the fold check. In stagger jobs
+# the fold check of dres ends exactly 16 cycles after job_clear with a free
+# verdict, and dres idle is one of the idle inputs.
 
 [tasks]
 prove induct
@@ -30,6 +33,8 @@ reach_cm_config reach
 reach_two_d reach
 reach_blank reach
 reach_blank_stop reach
+reach_stagger reach
+reach_alias reach
 
 [options]
 induct: mode prove
@@ -59,6 +64,8 @@ reach_cm_config: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl
 reach_two_d: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=1 -G REACH=7
 reach_blank: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=1 -G REACH=8
 reach_blank_stop: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=9
+reach_stagger: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=1 -G REACH=10
+reach_alias: read_slang -I rtl rtl/anm_ctl.v anm_ctl_formal.sv --top anm_ctl_formal -G PROGRESS=0 -G REACH=11
 prep -top anm_ctl_formal
 
 [files]

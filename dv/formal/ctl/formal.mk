@@ -10,4 +10,4 @@ CTL_FORMAL_DIR := $(BUILD_DIR)/formal/ctl
 .PHONY: formal-ctl
 formal-ctl:
 	@mkdir -p $(CTL_FORMAL_DIR)
-	+TMPDIR=/tmp sby -f --prefix $(CTL_FORMAL_DIR)/ctl dv/formal/ctl/ctl.sby bound_done prove_size prove reach_done reach_config reach_timeout reach_abort reach_bus reach_cm_config reach_two_d reach_blank reach_blank_stop
+	+TMPDIR=/tmp sby -f --prefix $(CTL_FORMAL_DIR)/ctl dv/formal/ctl/ctl.sby bound_done prove_size prove reach_done reach_config reach_timeout reach_abort reach_bus reach_cm_config reach_two_d reach_blank reach_blank_stop reach_stagger reach_alias

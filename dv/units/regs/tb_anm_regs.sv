@@ -11,8 +11,8 @@ module tb_anm_regs;
 
   localparam CLK_HALF = 5;
 
-  // Version 4 of the block, the first with interference detection
-  localparam logic [31:0] ID_VALUE = 32'h414E_4D04;
+  // Version 5 of the block, the first with stagger mode
+  localparam logic [31:0] ID_VALUE = 32'h414E_4D05;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -56,6 +56,7 @@ module tb_anm_regs;
   logic [`ANM_SATCNT_W-1:0] sat_count = '0;
   logic blank_tested = 1'b0;
   logic [11:0] blank_count = '0;
+  logic table_overflow = 1'b0;
   logic rd_err_valid = 1'b0;
   logic [1:0] rd_err_resp = '0;
   logic [`ANM_ADDR_W-1:0] rd_err_addr = '0;
@@ -101,6 +102,7 @@ module tb_anm_regs;
       .sat_count      (sat_count),
       .blank_tested   (blank_tested),
       .blank_count    (blank_count),
+      .table_overflow (table_overflow),
       .rd_err_valid   (rd_err_valid),
       .rd_err_resp    (rd_err_resp),
       .rd_err_addr    (rd_err_addr),
@@ -223,6 +225,7 @@ module tb_anm_regs;
   // Blank test inputs presented at the next job end
   logic next_blank_tested = 1'b0;
   logic [11:0] next_blank_count = '0;
+  logic next_table_overflow = 1'b0;
 
   task automatic pulse_end(input logic [`ANM_RES_W-1:0] status,
                            input logic [`ANM_CFGERR_W-1:0] cause,
@@ -237,6 +240,7 @@ module tb_anm_regs;
     sat_count = sat;
     blank_tested = next_blank_tested;
     blank_count = next_blank_count;
+    table_overflow = next_table_overflow;
     @(negedge clk);
     job_end = 1'b0;
     end_status = '0;
@@ -247,6 +251,7 @@ module tb_anm_regs;
     // The level inputs drop with the next job, and must not reach the entry
     blank_tested = 1'b0;
     blank_count = 12'hFFF;
+    table_overflow = 1'b1;
   endtask
 
   task automatic settle(input int cycles);
@@ -329,6 +334,15 @@ module tb_anm_regs;
     staging.push_back('{16'h0160, 32'hFFFF_FFFF});
     staging.push_back('{16'h0164, 32'hFFFF_FFFF});
     staging.push_back('{16'h0168, mask_of(7, 0)});
+    // Stagger registers
+    m = '0;
+    m[`ANM_JST_MODE] = 1'b1;
+    m[`ANM_JST_FOLDS] = '1;
+    m[`ANM_JST_TAU] = '1;
+    staging.push_back('{16'h016C, m});
+    staging.push_back('{16'h0170, mask_of(17, 0)});
+    staging.push_back('{16'h0174, mask_of(17, 0)});
+    staging.push_back('{16'h0178, mask_of(17, 0)});
     for (int k = 0; k < `ANM_REG_CHMASK_COUNT; k++) begin
       staging.push_back('{`ANM_REG_CHMASK0 + 16'(4 * k), 32'hFFFF_FFFF});
     end
@@ -423,6 +437,13 @@ module tb_anm_regs;
     for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
       job[`ANM_JOB_IF_NF(l)+:32] = staged[16'h0198+16'(32*l)];
     end
+    v = staged[16'h016C];
+    job[`ANM_JOB_ST_MODE] = v[0];
+    job[`ANM_JOB_ST_FOLDS] = v[10:8];
+    job[`ANM_JOB_ST_TAU] = v[23:16];
+    for (int l = 1; l < `ANM_MAX_LOOKS; l++) begin
+      job[`ANM_JOB_ST_RHO(l)+:18] = staged[16'h0170+16'(4*(l-1))][17:0];
+    end
     for (int k = 0; k < `ANM_REG_CHMASK_COUNT; k++) begin
       mask[32*k+:32] = staged[`ANM_REG_CHMASK0+16'(4*k)];
     end
@@ -500,7 +521,8 @@ module tb_anm_regs;
 
   function automatic logic [31:0] result_status_word(input logic [`ANM_RES_W-1:0] code,
                                                      input bit ovf, input bit blank = 1'b0,
-                                                     input logic [11:0] nblank = '0);
+                                                     input logic [11:0] nblank = '0,
+                                                     input bit tovf = 1'b0);
     logic [31:0] s = '0;
     s[`ANM_RESULT_CODE]  = code;
     s[`ANM_RESULT_OVF]   = ovf;
@@ -508,6 +530,7 @@ module tb_anm_regs;
     // BLANK in bit 9 and NBLANK in [27:16], as the register map gives them
     s[9] = blank;
     s[27:16] = nblank;
+    s[10] = tovf;
     return s;
   endfunction
 
@@ -586,8 +609,6 @@ module tb_anm_regs;
         16'h0044,
         16'h0048,
         16'h00FC,
-        16'h016C,
-        16'h0170,
         16'h017C,
         16'h019C,
         16'h01BC,
@@ -888,6 +909,98 @@ module tb_anm_regs;
     end
   endtask
 
+  // Stagger registers, their job fields, and TOVF of results
+  task automatic test_stagger();
+    logic [31:0] rho[3];
+    logic [`ANM_JOB_W-1:0] first_job;
+    logic [`ANM_RES_W-1:0] codes[5];
+    logic tovf[5];
+    $display("stagger registers and result TOVF");
+    write_reg(16'h016C, 32'hFFFF_FFFF);
+    expect_reg(16'h016C, 32'h00FF_0701);
+    for (int l = 0; l < 3; l++) begin
+      write_reg(16'h0170 + 16'(4 * l), 32'hFFFF_FFFF);
+      expect_reg(16'h0170 + 16'(4 * l), 32'h0003_FFFF);
+    end
+    read_error(16'h017C);
+
+    // Two jobs queued with different settings, each keeps its own
+    write_reg(16'h016C, 32'h0028_0301);
+    staged[16'h016C] = 32'h0028_0301;
+    for (int l = 0; l < 3; l++) begin
+      rho[l] = $urandom();
+      write_reg(16'h0170 + 16'(4 * l), rho[l]);
+      staged[16'h0170+16'(4*l)] = rho[l] & 32'h0003_FFFF;
+    end
+    stage_tag(16'h3F00);
+    push_job();
+    first_job = expected_job();
+    write_reg(16'h016C, 32'h0000_0700);
+    write_reg(16'h0174, 32'h0001_0000);
+    stage_tag(16'h3F01);
+    push_job();
+    pulse_start();
+    check(job_cfg === first_job, "job_cfg with stagger fields");
+    check_eq(job_cfg[`ANM_JOB_ST_MODE], 1'b1, "job SMODE");
+    check_eq(job_cfg[`ANM_JOB_ST_FOLDS], 3'd3, "job FOLDS");
+    check_eq(job_cfg[`ANM_JOB_ST_TAU], 8'h28, "job TAU");
+    for (int l = 1; l < 4; l++) begin
+      check_eq(job_cfg[`ANM_JOB_ST_RHO(l)+:18], rho[l-1][17:0], $sformatf("job RHO of look %0d", l));
+    end
+    pulse_end(`ANM_RES_DONE, '0, 13'd0, 1'b0, 20'd0);
+    staged[16'h016C] = 32'h0000_0700;
+    staged[16'h0174] = 32'h0001_0000;
+    staged[`ANM_REG_JOB_TAG] = 32'h3F01;
+    pulse_start();
+    check(job_cfg === expected_job(), "second job with its own stagger fields");
+    check_eq(job_cfg[`ANM_JOB_ST_MODE], 1'b0, "second job SMODE");
+    check_eq(job_cfg[`ANM_JOB_ST_FOLDS], 3'd7, "second job FOLDS");
+    check_eq(job_cfg[`ANM_JOB_ST_RHO(2)+:18], 18'h1_0000, "second job RHO of look 2");
+    pulse_end(`ANM_RES_DONE, '0, 13'd0, 1'b0, 20'd0);
+    write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 0, 1));
+    write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 0, 1));
+
+    // TOVF is the level sampled at the job end, and never for CONFIG
+    codes[0] = `ANM_RES_DONE;
+    codes[1] = `ANM_RES_CONFIG;
+    codes[2] = `ANM_RES_ABORTED;
+    codes[3] = `ANM_RES_DONE;
+    codes[4] = `ANM_RES_BUS;
+    tovf = '{1'b1, 1'b1, 1'b1, 1'b0, 1'b1};
+    for (int n = 0; n < 5; n++) begin
+      logic exp_tovf;
+      exp_tovf = tovf[n] && (codes[n] != `ANM_RES_CONFIG);
+      stage_tag(16'h4000 + 16'(n));
+      push_job();
+      pulse_start();
+      next_table_overflow = tovf[n];
+      pulse_end(codes[n], '0, 13'd0, 1'b0, 20'd0);
+      next_table_overflow = 1'b0;
+      settle(2);
+      expect_reg(`ANM_REG_RESULT_STATUS,
+                 result_status_word(codes[n], 1'b0, 1'b0, 12'd0, exp_tovf));
+      write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 1, 1));
+    end
+    expect_reg(`ANM_REG_RESULT_STATUS, 32'h0);
+    write_reg(`ANM_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // The stagger CFG_ERR bits reach the register
+    stage_tag(16'h4100);
+    push_job();
+    pulse_start();
+    pulse_end(`ANM_RES_CONFIG, 22'h38_0000, 13'd0, 1'b0, 20'd0);
+    settle(2);
+    expect_reg(`ANM_REG_CFG_ERR, 32'h0038_0000);
+    write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 1, 1));
+    write_reg(`ANM_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Leave the stagger registers clear for the tests that follow
+    for (int l = 0; l < 4; l++) begin
+      write_reg(16'h016C + 16'(4 * l), 32'h0);
+      staged[16'h016C+16'(4*l)] = 32'h0;
+    end
+  endtask
+
   task automatic test_halt_and_irq();
     logic [`ANM_RES_W-1:0] code;
     logic [31:0] irq_expected;
@@ -925,7 +1038,7 @@ module tb_anm_regs;
           (s == 3) ? `ANM_RES_ABORTED : `ANM_RES_DONE;
       halts = (s < 3);
       errors = (s < 2);
-      cause = (s == 0) ? 19'h5_6A5A : '0;
+      cause = (s == 0) ? 22'h3D_6A5A : '0;
       stage_tag(16'h0E00 + 16'(s));
       push_job();
       push_job();
@@ -935,7 +1048,7 @@ module tb_anm_regs;
       settle(2);
       check(job_pending === !halts, $sformatf("job_pending after status %0d", code));
       expect_field(`ANM_REG_STATUS, status_word(1, 1, halts), mask_of(10, 0));
-      expect_reg(`ANM_REG_CFG_ERR, {13'h0, cause});
+      expect_reg(`ANM_REG_CFG_ERR, {10'h0, cause});
       irq_expected = '0;
       irq_expected[`ANM_IRQ_JOB_END] = 1'b1;
       irq_expected[`ANM_IRQ_ERROR] = errors;
@@ -1388,6 +1501,7 @@ module tb_anm_regs;
     test_clutter_registers();
     test_result_queue();
     test_interference();
+    test_stagger();
     test_halt_and_irq();
     test_error_capture();
     test_status_inputs();
