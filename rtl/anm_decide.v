@@ -7,7 +7,9 @@
 // decisions, and a look blanked in the CUT column is cleared. The looks are
 // fused by k-of-L, or pooled into one test against the pooled threshold
 // region, which a blanked look vetoes, and the SNR inputs of the looks that
-// took part are summed. Everything runs at a fixed latency, one cell a cycle.
+// took part are summed. In stagger mode there is no fusion, the fused bit is
+// look 0's decision and the SNR sums are look 0's alone. Everything runs at a
+// fixed latency, one cell a cycle.
 
 `include "anm_defs.vh"
 
@@ -15,7 +17,7 @@ module anm_decide (
     input  wire                                     clk,
     input  wire                                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the estimator, window, weight and fusion fields are used here
+    // Only the estimator, window, weight, fusion and stagger mode fields are used here
     input  wire [                   `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                     job_clear,
@@ -33,6 +35,9 @@ module anm_decide (
     input  wire [                 `ANM_FUSED_W-1:0] ws_fp_cur,
     input  wire [                 `ANM_FUSED_W-1:0] ws_fp_next,
     input  wire                                     ws_fp_valid,
+    input  wire [              `ANM_LOOK_BUS_W-1:0] ws_lp_prev,
+    input  wire [              `ANM_LOOK_BUS_W-1:0] ws_lp_cur,
+    input  wire [              `ANM_LOOK_BUS_W-1:0] ws_lp_next,
     input  wire [               `ANM_MAX_LOOKS-1:0] ws_blank,
     input  wire [               `ANM_MAX_LOOKS-1:0] ws_fp_blank,
     input  wire [`ANM_MAX_LOOKS*`ANM_OS_LOOK_W-1:0] os_look,
@@ -50,6 +55,9 @@ module anm_decide (
     output reg  [                 `ANM_FUSED_W-1:0] dc_fp_cur,
     output reg  [                 `ANM_FUSED_W-1:0] dc_fp_next,
     output reg                                      dc_fp_valid,
+    output reg  [              `ANM_LOOK_BUS_W-1:0] dc_lp_prev,
+    output reg  [              `ANM_LOOK_BUS_W-1:0] dc_lp_cur,
+    output reg  [              `ANM_LOOK_BUS_W-1:0] dc_lp_next,
     output reg  [               `ANM_MAX_LOOKS-1:0] dc_blank,
     output reg  [               `ANM_MAX_LOOKS-1:0] dc_fp_blank,
     output reg  [                 `ANM_SNR_P_W-1:0] dc_snr_p,
@@ -88,6 +96,14 @@ module anm_decide (
   localparam LOOK_SIDE_W = WORD_W + CA_W + IDX_W;
   localparam LOOK_SIDE_DELAY = POOL_DECIDE_STAGE - EST_STAGE;
 
+  // Per-look powers go through one small RAM a row, each below the size that
+  // the RAM wrapper builds from macros, read two cycles ahead of the outputs
+  localparam RAW_W = `ANM_LOOK_BUS_W;
+  localparam RAW_ROWS = 3;
+  localparam RAW_DEPTH = 16;
+  localparam RAW_ADDR_W = 4;
+  localparam RAW_READ_LEAD = RAW_DEPTH - (LATENCY - 2);
+
   integer                    look;
   integer                    stage;
 
@@ -102,6 +118,7 @@ module anm_decide (
   reg                        pooled_reg;
   reg                        cm_detect_reg;
   reg                        cm_alone_reg;
+  reg                        stagger_reg;
 
   wire    [`ANM_NLOOK_W-1:0] job_looks = job_cfg[`ANM_JOB_LOOKS];
 
@@ -117,6 +134,7 @@ module anm_decide (
       pooled_reg    <= 1'b0;
       cm_detect_reg <= 1'b0;
       cm_alone_reg  <= 1'b0;
+      stagger_reg   <= 1'b0;
     end else if (job_clear) begin
       est_reg      <= job_cfg[`ANM_JOB_EST];
       tr_reg       <= job_cfg[`ANM_JOB_TR];
@@ -130,6 +148,7 @@ module anm_decide (
       pooled_reg <= job_cfg[`ANM_JOB_POOLED];
       cm_detect_reg <= (job_cfg[`ANM_JOB_CM_MODE] == `ANM_CM_DETECT);
       cm_alone_reg <= (job_cfg[`ANM_JOB_CM_MODE] == `ANM_CM_ALONE);
+      stagger_reg <= job_cfg[`ANM_JOB_ST_MODE];
     end
   end
 
@@ -403,6 +422,38 @@ module anm_decide (
     end
   end
 
+  // Per-look powers, delayed exactly like the fused ones
+  reg  [    RAW_ADDR_W-1:0] raw_wr_addr_reg;
+  wire [RAW_ROWS*RAW_W-1:0] raw_written = {ws_lp_next, ws_lp_cur, ws_lp_prev};
+  wire [RAW_ROWS*RAW_W-1:0] raw_delayed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      raw_wr_addr_reg <= {RAW_ADDR_W{1'b0}};
+    end else begin
+      raw_wr_addr_reg <= raw_wr_addr_reg + 1'b1;
+    end
+  end
+
+  genvar row;
+  generate
+    for (row = 0; row < RAW_ROWS; row = row + 1) begin : g_raw
+      anm_ram_1r1w #(
+          .WIDTH (RAW_W),
+          .DEPTH (RAW_DEPTH),
+          .ADDR_W(RAW_ADDR_W)
+      ) u_raw_delay (
+          .clk    (clk),
+          .wr_en  (1'b1),
+          .wr_addr(raw_wr_addr_reg),
+          .wr_data(raw_written[row*RAW_W+:RAW_W]),
+          .rd_en  (1'b1),
+          .rd_addr(raw_wr_addr_reg + RAW_READ_LEAD[RAW_ADDR_W-1:0]),
+          .rd_data(raw_delayed[row*RAW_W+:RAW_W])
+      );
+    end
+  endgenerate
+
   // CUT and CA sums of each look for the SNR
   reg [LOOK_SIDE_W-1:0] look_side_reg[0:LOOKS-1][1:LOOK_SIDE_DELAY];
 
@@ -428,8 +479,14 @@ module anm_decide (
   end
 
   always @(posedge clk) begin
-    mask_reg  <= mask_wait_reg[POOL_DECIDE_STAGE];
-    fused_reg <= pooled_reg ? pool_fused : (declare_count >= fuse_k_reg);
+    mask_reg <= mask_wait_reg[POOL_DECIDE_STAGE];
+    if (stagger_reg) begin
+      fused_reg <= mask_wait_reg[POOL_DECIDE_STAGE][0];
+    end else if (pooled_reg) begin
+      fused_reg <= pool_fused;
+    end else begin
+      fused_reg <= (declare_count >= fuse_k_reg);
+    end
   end
 
   // SNR sums over the looks that took part, in pairs ahead of the outputs.
@@ -438,7 +495,13 @@ module anm_decide (
   reg [LOOKS-1:0] part_reg;
 
   always @(posedge clk) begin
-    part_reg <= pooled_reg ? look_en_reg : mask_wait_reg[POOL_DECIDE_STAGE-1];
+    if (stagger_reg) begin
+      part_reg <= {{(LOOKS - 1) {1'b0}}, mask_wait_reg[POOL_DECIDE_STAGE-1][0]};
+    end else if (pooled_reg) begin
+      part_reg <= look_en_reg;
+    end else begin
+      part_reg <= mask_wait_reg[POOL_DECIDE_STAGE-1];
+    end
   end
 
   reg [`ANM_SNR_P_W-1:0] part_p[0:LOOKS-1];
@@ -489,6 +552,7 @@ module anm_decide (
   always @(posedge clk) begin
     {dc_row_last, dc_frame_last, dc_row, dc_col, dc_fp_prev, dc_fp_cur, dc_fp_next,
      dc_fp_valid, dc_fp_blank} <= side;
+    {dc_lp_next, dc_lp_cur, dc_lp_prev} <= raw_delayed;
     dc_blank <= blank_reg[LATENCY-1];
     dc_mask <= mask_reg;
     dc_fused <= fused_reg;

@@ -6,8 +6,11 @@
 // decisions of the previous row and of row 0 for the scan-order tie rule.
 // A range neighbour whose column has other blanked looks than the CUT's is
 // treated as a position outside the map.
-// Declared cells that survive the filter leave on pk_* with their offsets
-// and SNR, and the frame's last cell raises pk_frame_end.
+// In stagger mode each look filters its own power. The fused lane then
+// carries look 0's power, lanes 1 to 3 compare the raw words of their look,
+// and a neighbour whose column is blanked for the lane's look is left out.
+// Cells that any lane keeps leave on pk_* with their offsets and SNR, and the
+// frame's last cell raises pk_frame_end.
 
 `include "anm_defs.vh"
 
@@ -15,7 +18,7 @@ module anm_peak (
     input  wire                       clk,
     input  wire                       rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the Doppler size and the filter bit are used here
+    // Only the Doppler size, the filter bit and the stagger mode are used here
     input  wire [     `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       job_clear,
@@ -31,6 +34,12 @@ module anm_peak (
     input  wire [   `ANM_FUSED_W-1:0] dc_fp_cur,
     input  wire [   `ANM_FUSED_W-1:0] dc_fp_next,
     input  wire                       dc_fp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Look 0 is filtered from the fused stream
+    input  wire [`ANM_LOOK_BUS_W-1:0] dc_lp_prev,
+    input  wire [`ANM_LOOK_BUS_W-1:0] dc_lp_cur,
+    input  wire [`ANM_LOOK_BUS_W-1:0] dc_lp_next,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ `ANM_MAX_LOOKS-1:0] dc_blank,
     input  wire [ `ANM_MAX_LOOKS-1:0] dc_fp_blank,
     input  wire [   `ANM_SNR_P_W-1:0] dc_snr_p,
@@ -38,6 +47,7 @@ module anm_peak (
     input  wire [   `ANM_SNR_Z_W-1:0] dc_snr_z,
     input  wire [   `ANM_NLOOK_W-1:0] dc_snr_l,
     output wire                       pk_valid,
+    output wire [ `ANM_MAX_LOOKS-1:0] pk_det,
     output wire                       pk_frame_end,
     output wire [ `ANM_DOPPLER_W-1:0] pk_row,
     output wire [   `ANM_RANGE_W-1:0] pk_col,
@@ -56,6 +66,7 @@ module anm_peak (
   localparam MAX_RANGE = `ANM_MAX_RANGE;
   localparam INDEX_W = $clog2(MAX_RANGE);
   localparam POWER_W = `ANM_FUSED_W;
+  localparam WORD_W = `ANM_POWER_W;
 
   // Stage numbers, counted in cycles after the dc_* cycle
   localparam INTERP_LATENCY = 16;
@@ -85,17 +96,76 @@ module anm_peak (
   reg [`ANM_DOPPLER_W-1:0] doppler_last_reg;
   reg single_row_reg;
   reg filter_reg;
+  reg stagger_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       doppler_last_reg <= {`ANM_DOPPLER_W{1'b0}};
       single_row_reg   <= 1'b0;
       filter_reg       <= 1'b0;
+      stagger_reg      <= 1'b0;
     end else if (job_clear) begin
       doppler_last_reg <= job_cfg[`ANM_JOB_DOPPLER] - 1'b1;
       single_row_reg   <= (job_cfg[`ANM_JOB_DOPPLER] == {{(`ANM_DOPPLER_W - 1) {1'b0}}, 1'b1});
       filter_reg       <= job_cfg[`ANM_JOB_FILTER];
+      stagger_reg      <= job_cfg[`ANM_JOB_ST_MODE];
     end
   end
+
+  // Neighbours that exist and neighbours that win a tie, from the kept range
+  // neighbours and the decisions of earlier cells. A neighbour wins a tie
+  // when it was declared and comes earlier in scan order. With D = 1 the rows
+  // above and below are the CUT row itself, so they follow the same-row rule
+  // and the centre of those rows is the CUT and is left out.
+  function [2*NEIGHBOURS-1:0] neighbour_rule;
+    input keep_left;
+    input keep_right;
+    input declared_left;
+    input prev_row_left;
+    input prev_row_mid;
+    input prev_row_right;
+    input row0_left;
+    input row0_mid;
+    input row0_right;
+    input at_first_row;
+    input at_last_row;
+    input one_row;
+    input left_exists;
+    input right_exists;
+    reg [NEIGHBOURS-1:0] exists;
+    reg [NEIGHBOURS-1:0] wins;
+    begin
+      exists[NB_LEFT] = keep_left;
+      wins[NB_LEFT] = declared_left;
+      exists[NB_RIGHT] = keep_right;
+      wins[NB_RIGHT] = 1'b0;
+
+      exists[NB_UP_LEFT] = keep_left;
+      exists[NB_UP] = !one_row;
+      exists[NB_UP_RIGHT] = keep_right;
+      exists[NB_DOWN_LEFT] = keep_left;
+      exists[NB_DOWN] = !one_row;
+      exists[NB_DOWN_RIGHT] = keep_right;
+
+      if (one_row) begin
+        wins[NB_UP_LEFT]    = declared_left;
+        wins[NB_UP]         = 1'b0;
+        wins[NB_UP_RIGHT]   = 1'b0;
+        wins[NB_DOWN_LEFT]  = declared_left;
+        wins[NB_DOWN]       = 1'b0;
+        wins[NB_DOWN_RIGHT] = 1'b0;
+      end else begin
+        // Row d-1 is earlier except at d = 0, where it wraps to D-1
+        wins[NB_UP_LEFT]    = !at_first_row && prev_row_left;
+        wins[NB_UP]         = !at_first_row && prev_row_mid;
+        wins[NB_UP_RIGHT]   = !at_first_row && right_exists && prev_row_right;
+        // Row d+1 is later except at d = D-1, where it wraps to row 0
+        wins[NB_DOWN_LEFT]  = at_last_row && left_exists && row0_left;
+        wins[NB_DOWN]       = at_last_row && row0_mid;
+        wins[NB_DOWN_RIGHT] = at_last_row && right_exists && row0_right;
+      end
+      neighbour_rule = {wins, exists};
+    end
+  endfunction
 
   // Column history of the fused powers and their blanked looks
   reg [  LOOKS-1:0] col1_blank_reg;
@@ -132,9 +202,10 @@ module anm_peak (
   wire has_right = !dc_row_last;
 
   // A range neighbour whose column has other blanked looks counts as outside
-  // the map, for the filter and for the range offset
-  wire left_kept = has_left && (col2_blank_reg == dc_blank);
-  wire right_kept = has_right && (dc_fp_blank == dc_blank);
+  // the map, for the filter and for the range offset. In stagger mode only
+  // look 0's blank counts for lane 0.
+  wire left_kept = has_left && (stagger_reg ? !col2_blank_reg[0] : (col2_blank_reg == dc_blank));
+  wire right_kept = has_right && (stagger_reg ? !dc_fp_blank[0] : (dc_fp_blank == dc_blank));
   wire first_row = (dc_row == {`ANM_DOPPLER_W{1'b0}});
   wire last_row = (dc_row == doppler_last_reg);
 
@@ -154,43 +225,26 @@ module anm_peak (
     end
   end
 
-  // Which neighbours exist and which win a tie. A neighbour wins a tie when
-  // it was declared and comes earlier in scan order. With D = 1 the rows
-  // above and below are the CUT row itself, so they follow the same-row rule
-  // and the centre of those rows is the CUT and is left out.
-  reg [NEIGHBOURS-1:0] present;
-  reg [NEIGHBOURS-1:0] tie_wins;
-  always @(*) begin
-    present[NB_LEFT] = left_kept;
-    tie_wins[NB_LEFT] = fused_left_reg;
-    present[NB_RIGHT] = right_kept;
-    tie_wins[NB_RIGHT] = 1'b0;
+  // Neighbour rule of the fused lane
+  wire [NEIGHBOURS-1:0] present;
+  wire [NEIGHBOURS-1:0] tie_wins;
 
-    present[NB_UP_LEFT] = left_kept;
-    present[NB_UP] = !single_row_reg;
-    present[NB_UP_RIGHT] = right_kept;
-    present[NB_DOWN_LEFT] = left_kept;
-    present[NB_DOWN] = !single_row_reg;
-    present[NB_DOWN_RIGHT] = right_kept;
-
-    if (single_row_reg) begin
-      tie_wins[NB_UP_LEFT]    = fused_left_reg;
-      tie_wins[NB_UP]         = 1'b0;
-      tie_wins[NB_UP_RIGHT]   = 1'b0;
-      tie_wins[NB_DOWN_LEFT]  = fused_left_reg;
-      tie_wins[NB_DOWN]       = 1'b0;
-      tie_wins[NB_DOWN_RIGHT] = 1'b0;
-    end else begin
-      // Row d-1 is earlier except at d = 0, where it wraps to D-1
-      tie_wins[NB_UP_LEFT]    = !first_row && prev_row_left_reg;
-      tie_wins[NB_UP]         = !first_row && prev_row_bits_reg[index_mid];
-      tie_wins[NB_UP_RIGHT]   = !first_row && has_right && prev_row_bits_reg[index_right];
-      // Row d+1 is later except at d = D-1, where it wraps to row 0
-      tie_wins[NB_DOWN_LEFT]  = last_row && has_left && row0_bits_reg[index_left];
-      tie_wins[NB_DOWN]       = last_row && row0_bits_reg[index_mid];
-      tie_wins[NB_DOWN_RIGHT] = last_row && has_right && row0_bits_reg[index_right];
-    end
-  end
+  assign {tie_wins, present} = neighbour_rule(
+      left_kept,
+      right_kept,
+      fused_left_reg,
+      prev_row_left_reg,
+      prev_row_bits_reg[index_mid],
+      prev_row_bits_reg[index_right],
+      row0_bits_reg[index_left],
+      row0_bits_reg[index_mid],
+      row0_bits_reg[index_right],
+      first_row,
+      last_row,
+      single_row_reg,
+      has_left,
+      has_right
+  );
 
   // Stage 1: the neighbourhood
   reg s1_valid_reg;
@@ -240,8 +294,124 @@ module anm_peak (
 
   wire report = s1_fused_reg && !(filter_reg && (suppress != {NEIGHBOURS{1'b0}}));
 
+  // Look lanes 1 to 3, used in stagger mode alone. Each keeps its look's
+  // column history and decision history and runs the same neighbour rule on
+  // its look's raw words.
+  wire [LOOKS-1:1] lane_report;
+
+  genvar lane;
+  generate
+    for (lane = 1; lane < LOOKS; lane = lane + 1) begin : g_lane
+      wire [WORD_W-1:0] lp_prev = dc_lp_prev[lane*WORD_W+:WORD_W];
+      wire [WORD_W-1:0] lp_cur = dc_lp_cur[lane*WORD_W+:WORD_W];
+      wire [WORD_W-1:0] lp_next = dc_lp_next[lane*WORD_W+:WORD_W];
+      wire declared = dc_mask[lane];
+
+      // Column history
+      reg [WORD_W-1:0] look_col1_prev_reg;
+      reg [WORD_W-1:0] look_col1_cur_reg;
+      reg [WORD_W-1:0] look_col1_next_reg;
+      reg [WORD_W-1:0] look_col2_prev_reg;
+      reg [WORD_W-1:0] look_col2_cur_reg;
+      reg [WORD_W-1:0] look_col2_next_reg;
+
+      always @(posedge clk) begin
+        if (dc_fp_valid) begin
+          look_col2_prev_reg <= look_col1_prev_reg;
+          look_col2_cur_reg  <= look_col1_cur_reg;
+          look_col2_next_reg <= look_col1_next_reg;
+          look_col1_prev_reg <= lp_prev;
+          look_col1_cur_reg  <= lp_cur;
+          look_col1_next_reg <= lp_next;
+        end
+      end
+
+      // Decisions of earlier cells
+      reg [MAX_RANGE-1:0] look_prev_row_reg;
+      reg [MAX_RANGE-1:0] look_row0_reg;
+      reg look_prev_left_reg;
+      reg declared_left_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || job_clear) begin
+          look_prev_row_reg  <= {MAX_RANGE{1'b0}};
+          look_row0_reg      <= {MAX_RANGE{1'b0}};
+          look_prev_left_reg <= 1'b0;
+          declared_left_reg  <= 1'b0;
+        end else if (dc_valid) begin
+          look_prev_row_reg[index_mid] <= declared;
+          if (first_row) begin
+            look_row0_reg[index_mid] <= declared;
+          end
+          look_prev_left_reg <= look_prev_row_reg[index_mid];
+          declared_left_reg  <= declared;
+        end
+      end
+
+      // A neighbour column blanked for this look is outside the map
+      wire lane_left_kept = has_left && !col2_blank_reg[lane];
+      wire lane_right_kept = has_right && !dc_fp_blank[lane];
+      wire [NEIGHBOURS-1:0] lane_present;
+      wire [NEIGHBOURS-1:0] lane_tie_wins;
+
+      assign {lane_tie_wins, lane_present} = neighbour_rule(
+          lane_left_kept,
+          lane_right_kept,
+          declared_left_reg,
+          look_prev_left_reg,
+          look_prev_row_reg[index_mid],
+          look_prev_row_reg[index_right],
+          look_row0_reg[index_left],
+          look_row0_reg[index_mid],
+          look_row0_reg[index_right],
+          first_row,
+          last_row,
+          single_row_reg,
+          has_left,
+          has_right
+      );
+
+      // Stage 1
+      reg [WORD_W-1:0] look_s1_power_reg[0:NEIGHBOURS-1];
+      reg [WORD_W-1:0] look_s1_centre_reg;
+      reg [NEIGHBOURS-1:0] look_s1_present_reg;
+      reg [NEIGHBOURS-1:0] look_s1_tie_wins_reg;
+      reg look_s1_declared_reg;
+
+      always @(posedge clk) begin
+        look_s1_power_reg[NB_UP_LEFT]    <= look_col2_prev_reg;
+        look_s1_power_reg[NB_UP]         <= look_col1_prev_reg;
+        look_s1_power_reg[NB_UP_RIGHT]   <= lp_prev;
+        look_s1_power_reg[NB_LEFT]       <= look_col2_cur_reg;
+        look_s1_power_reg[NB_RIGHT]      <= lp_cur;
+        look_s1_power_reg[NB_DOWN_LEFT]  <= look_col2_next_reg;
+        look_s1_power_reg[NB_DOWN]       <= look_col1_next_reg;
+        look_s1_power_reg[NB_DOWN_RIGHT] <= lp_next;
+        look_s1_centre_reg               <= look_col1_cur_reg;
+        look_s1_present_reg              <= lane_present;
+        look_s1_tie_wins_reg             <= lane_tie_wins;
+        look_s1_declared_reg             <= stagger_reg && declared;
+      end
+
+      // Stage 2
+      reg [NEIGHBOURS-1:0] lane_suppress;
+      integer n;
+
+      always @(*) begin
+        for (n = 0; n < NEIGHBOURS; n = n + 1) begin
+          lane_suppress[n] = look_s1_present_reg[n] && ((look_s1_power_reg[n] > look_s1_centre_reg) ||
+                             ((look_s1_power_reg[n] == look_s1_centre_reg) && look_s1_tie_wins_reg[n]));
+        end
+      end
+
+      assign lane_report[lane] = look_s1_declared_reg &&
+          !(filter_reg && (lane_suppress != {NEIGHBOURS{1'b0}}));
+    end
+  endgenerate
+
   // Cell delay from stage 2 to the output
   reg detect_pipe_reg[0:CELL_DELAY-1];
+  reg [LOOKS-1:1] lane_pipe_reg[0:CELL_DELAY-1];
   reg valid_pipe_reg[0:CELL_DELAY-1];
   reg [CELL_W-1:0] cell_pipe_reg[0:CELL_DELAY-1];
 
@@ -249,13 +419,16 @@ module anm_peak (
     if (!rst_n || job_clear) begin
       for (k = 0; k < CELL_DELAY; k = k + 1) begin
         detect_pipe_reg[k] <= 1'b0;
+        lane_pipe_reg[k]   <= {(LOOKS - 1) {1'b0}};
         valid_pipe_reg[k]  <= 1'b0;
       end
     end else begin
       detect_pipe_reg[0] <= s1_valid_reg && report;
+      lane_pipe_reg[0]   <= {(LOOKS - 1) {s1_valid_reg}} & lane_report;
       valid_pipe_reg[0]  <= s1_valid_reg;
       for (k = 1; k < CELL_DELAY; k = k + 1) begin
         detect_pipe_reg[k] <= detect_pipe_reg[k-1];
+        lane_pipe_reg[k]   <= lane_pipe_reg[k-1];
         valid_pipe_reg[k]  <= valid_pipe_reg[k-1];
       end
     end
@@ -315,7 +488,8 @@ module anm_peak (
   wire [CELL_W-1:0] cell_out = cell_pipe_reg[CELL_DELAY-1];
   wire [`ANM_SNR_W+1:0] snr_out = snr_pipe_reg[SNR_DELAY-1];
 
-  assign pk_valid = detect_pipe_reg[CELL_DELAY-1];
+  assign pk_det = {lane_pipe_reg[CELL_DELAY-1], detect_pipe_reg[CELL_DELAY-1]};
+  assign pk_valid = (pk_det != {LOOKS{1'b0}});
   assign pk_frame_end = valid_pipe_reg[CELL_DELAY-1] && cell_out[CELL_W-1];
   assign {pk_row, pk_col, pk_blank, pk_mask, pk_npart, pk_fp, pk_cut} = cell_out[CELL_W-2:0];
   assign pk_snr = snr_out[`ANM_SNR_W-1:0];

@@ -4,7 +4,9 @@
 // arm sums A and B of the CUT column, their censored versions and counts, and
 // the fused power of rows c-1, c and c+1 at column r+1. A blanked lead cell
 // stays out of its look's range sums, and the fused power leaves out the looks
-// blanked in its own column. The range sums run in
+// blanked in its own column. In stagger mode the fused power is look 0's word
+// alone, and every look's raw words of those three rows go out beside it for
+// the per-look filter. The range sums run in
 // one small engine per look on the lead stream, the column sums come from
 // pipelined adder trees over the slots, and both meet at a fixed latency from
 // the scan step that carries lead column r+Gr+Tr.
@@ -15,7 +17,7 @@ module anm_winsum (
     input  wire                                     clk,
     input  wire                                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the window, looks and censor fields are used here
+    // Only the window, looks, censor and stagger mode fields are used here
     input  wire [                   `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                     job_clear,
@@ -45,7 +47,10 @@ module anm_winsum (
     output reg  [                 `ANM_FUSED_W-1:0] ws_fp_cur,
     output reg  [                 `ANM_FUSED_W-1:0] ws_fp_next,
     output reg  [               `ANM_MAX_LOOKS-1:0] ws_fp_blank,
-    output reg                                      ws_fp_valid
+    output reg                                      ws_fp_valid,
+    output reg  [              `ANM_LOOK_BUS_W-1:0] ws_lp_prev,
+    output reg  [              `ANM_LOOK_BUS_W-1:0] ws_lp_cur,
+    output reg  [              `ANM_LOOK_BUS_W-1:0] ws_lp_next
 );
 
   localparam LOOKS = `ANM_MAX_LOOKS;
@@ -77,11 +82,20 @@ module anm_winsum (
   localparam FP_W = `ANM_FUSED_W;
   localparam NEIGH_W = 2 * FP_W + 2 + 2 * LOOKS;
 
+  // Raw neighbour words wait in a small RAM from stage 2 to the output
+  // stage, read one cycle ahead of use
+  localparam RAW_W = 2 * LOOKS * WORD_W;
+  localparam RAW_DEPTH = 16;
+  localparam RAW_ADDR_W = 4;
+  localparam RAW_AGE = COL_STAGE + COL_DELAY - 3;
+  localparam RAW_READ_LEAD = RAW_DEPTH - RAW_AGE;
+
   integer                    look;
   integer                    slot;
 
   // Job settings
   reg     [       LOOKS-1:0] look_en_reg;
+  reg     [       LOOKS-1:0] fuse_en_reg;
   reg     [      WORD_W-1:0] censor_reg;
   reg     [       LEN_W-1:0] len_front_reg;
   reg     [       LEN_W-1:0] len_guard_reg;
@@ -102,6 +116,7 @@ module anm_winsum (
   always @(posedge clk) begin
     if (!rst_n) begin
       look_en_reg    <= {LOOKS{1'b0}};
+      fuse_en_reg    <= {LOOKS{1'b0}};
       censor_reg     <= {WORD_W{1'b0}};
       len_front_reg  <= {LEN_W{1'b0}};
       len_guard_reg  <= {LEN_W{1'b0}};
@@ -112,6 +127,7 @@ module anm_winsum (
     end else if (job_clear) begin
       for (look = 0; look < LOOKS; look = look + 1) begin
         look_en_reg[look] <= ({29'd0, job_looks} > look);
+        fuse_en_reg[look] <= ({29'd0, job_looks} > look) && (look == 0 || !job_cfg[`ANM_JOB_ST_MODE]);
       end
       censor_reg     <= job_cfg[`ANM_JOB_CENSOR];
       len_front_reg  <= job_tr + {3'd0, job_gr} - 6'd1;
@@ -301,8 +317,8 @@ module anm_winsum (
     p2_prev_reg        <= prev_pick;
     p2_next_reg        <= next_pick;
     neigh_cut_reg[2]   <= {p1_prev_is_cut_reg, p1_next_is_cut_reg};
-    p3_prev_reg        <= fuse(p2_prev_reg, look_en_reg & ~p2_blank_next_reg);
-    p3_next_reg        <= fuse(p2_next_reg, look_en_reg & ~p2_blank_next_reg);
+    p3_prev_reg        <= fuse(p2_prev_reg, fuse_en_reg & ~p2_blank_next_reg);
+    p3_next_reg        <= fuse(p2_next_reg, fuse_en_reg & ~p2_blank_next_reg);
     neigh_cut_reg[3]   <= neigh_cut_reg[2];
     neigh_blank_reg[3] <= {p2_blank_cut_reg, p2_blank_next_reg};
     neigh_blank_reg[4] <= neigh_blank_reg[3];
@@ -310,6 +326,39 @@ module anm_winsum (
     p4_next_reg        <= p3_next_reg;
     neigh_cut_reg[4]   <= neigh_cut_reg[3];
   end
+
+  // Raw neighbour words of the looks in the job
+  reg  [LOOKS*WORD_W-1:0] look_word_mask;
+  reg  [  RAW_ADDR_W-1:0] raw_wr_addr_reg;
+  wire [       RAW_W-1:0] raw_delayed;
+
+  always @* begin
+    for (look = 0; look < LOOKS; look = look + 1) begin
+      look_word_mask[look*WORD_W+:WORD_W] = {WORD_W{look_en_reg[look]}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      raw_wr_addr_reg <= {RAW_ADDR_W{1'b0}};
+    end else begin
+      raw_wr_addr_reg <= raw_wr_addr_reg + 1'b1;
+    end
+  end
+
+  anm_ram_1r1w #(
+      .WIDTH (RAW_W),
+      .DEPTH (RAW_DEPTH),
+      .ADDR_W(RAW_ADDR_W)
+  ) u_raw_delay (
+      .clk    (clk),
+      .wr_en  (1'b1),
+      .wr_addr(raw_wr_addr_reg),
+      .wr_data({p2_next_reg & look_word_mask, p2_prev_reg & look_word_mask}),
+      .rd_en  (1'b1),
+      .rd_addr(raw_wr_addr_reg + RAW_READ_LEAD[RAW_ADDR_W-1:0]),
+      .rd_data(raw_delayed)
+  );
 
   // Doppler arms, one tree per look. Each step leaves the sums of column
   // r+1, so the CUT of the next step takes them from a held copy.
@@ -505,11 +554,13 @@ module anm_winsum (
 
   // Output stage
   wire [NEIGH_W-1:0] neigh = neigh_pipe_reg[COL_DELAY-1];
-  wire [  LOOKS-1:0] blank_next = neigh[2*FP_W+2+:LOOKS];
-  wire [  LOOKS-1:0] blank_cut = neigh[2*FP_W+2+LOOKS+:LOOKS];
-  wire [   FP_W-1:0] fp_cur = fuse(next_words, look_en_reg & ~blank_next);
-  wire [   FP_W-1:0] fp_prev = neigh[2*FP_W+1] ? fp_cur : neigh[0+:FP_W];
-  wire [   FP_W-1:0] fp_next = neigh[2*FP_W] ? fp_cur : neigh[FP_W+:FP_W];
+  wire [LOOKS-1:0] blank_next = neigh[2*FP_W+2+:LOOKS];
+  wire [LOOKS-1:0] blank_cut = neigh[2*FP_W+2+LOOKS+:LOOKS];
+  wire [FP_W-1:0] fp_cur = fuse(next_words, fuse_en_reg & ~blank_next);
+  wire [FP_W-1:0] fp_prev = neigh[2*FP_W+1] ? fp_cur : neigh[0+:FP_W];
+  wire [FP_W-1:0] fp_next = neigh[2*FP_W] ? fp_cur : neigh[FP_W+:FP_W];
+  wire [LOOKS*WORD_W-1:0] raw_prev = neigh[2*FP_W+1] ? next_words : raw_delayed[0+:LOOKS*WORD_W];
+  wire [LOOKS*WORD_W-1:0] raw_next = neigh[2*FP_W] ? next_words : raw_delayed[LOOKS*WORD_W+:LOOKS*WORD_W];
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
@@ -531,6 +582,9 @@ module anm_winsum (
     ws_fp_prev    <= out_fp_valid_reg ? fp_prev : {FP_W{1'b0}};
     ws_fp_cur     <= out_fp_valid_reg ? fp_cur : {FP_W{1'b0}};
     ws_fp_next    <= out_fp_valid_reg ? fp_next : {FP_W{1'b0}};
+    ws_lp_prev    <= out_fp_valid_reg ? raw_prev : {SLOT_W{1'b0}};
+    ws_lp_cur     <= out_fp_valid_reg ? next_words : {SLOT_W{1'b0}};
+    ws_lp_next    <= out_fp_valid_reg ? raw_next : {SLOT_W{1'b0}};
     for (look = 0; look < LOOKS; look = look + 1) begin
       ws_look[look*`ANM_WS_LOOK_W+:`ANM_WS_LOOK_W] <= look_en_reg[look] ? (range_fields[look] | {
         arm_pipe_reg[look][COL_DELAY-1][4*ARM_SUM_W+:2*ARM_CNT_W],

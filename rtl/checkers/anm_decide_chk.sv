@@ -1,30 +1,38 @@
-// Decision checks: fixed latency, look count, clutter gating, blanking and fusion rules, shadow
-// loads
+// Decision checks: fixed latency, look count, clutter gating, blanking and fusion rules, stagger
+// mode, shadow loads
 
 `include "anm_defs.vh"
 
 module anm_decide_chk (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      job_clear,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       job_clear,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the look count, fusion and clutter mode fields are checked
-    input logic [    `ANM_JOB_W-1:0] job_cfg,
+    // Only the look count, fusion, clutter and stagger mode fields are checked
+    input logic [     `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      sh_wr_en,
-    input logic                      sh_wr_pooled,
-    input logic [               8:0] sh_wr_addr,
-    input logic                      ws_valid,
-    input logic [`ANM_MAX_LOOKS-1:0] ws_blank,
-    input logic [`ANM_MAX_LOOKS-1:0] cm_look_pass,
-    input logic                      cm_pool_pass,
-    input logic [`ANM_MAX_LOOKS-1:0] look_declare,
-    input logic                      pool_declare,
-    input logic                      dc_valid,
-    input logic [`ANM_MAX_LOOKS-1:0] dc_mask,
-    input logic                      dc_fused,
-    input logic [  `ANM_NLOOK_W-1:0] dc_snr_l,
-    input logic [`ANM_MAX_LOOKS-1:0] dc_blank
+    input logic                       sh_wr_en,
+    input logic                       sh_wr_pooled,
+    input logic [                8:0] sh_wr_addr,
+    input logic                       ws_valid,
+    input logic                       ws_fp_valid,
+    input logic [`ANM_LOOK_BUS_W-1:0] ws_lp_prev,
+    input logic [`ANM_LOOK_BUS_W-1:0] ws_lp_cur,
+    input logic [`ANM_LOOK_BUS_W-1:0] ws_lp_next,
+    input logic [ `ANM_MAX_LOOKS-1:0] ws_blank,
+    input logic [ `ANM_MAX_LOOKS-1:0] cm_look_pass,
+    input logic                       cm_pool_pass,
+    input logic [ `ANM_MAX_LOOKS-1:0] look_declare,
+    input logic                       pool_declare,
+    input logic                       dc_valid,
+    input logic [ `ANM_MAX_LOOKS-1:0] dc_mask,
+    input logic                       dc_fused,
+    input logic [   `ANM_NLOOK_W-1:0] dc_snr_l,
+    input logic [ `ANM_MAX_LOOKS-1:0] dc_blank,
+    input logic                       dc_fp_valid,
+    input logic [`ANM_LOOK_BUS_W-1:0] dc_lp_prev,
+    input logic [`ANM_LOOK_BUS_W-1:0] dc_lp_cur,
+    input logic [`ANM_LOOK_BUS_W-1:0] dc_lp_next
 );
 
   localparam int LATENCY = 17;
@@ -39,12 +47,14 @@ module anm_decide_chk (
   logic pooled;
   logic cm_detect;
   logic cm_alone;
+  logic stagger;
 
   assign looks = int'(job_cfg[`ANM_JOB_LOOKS]);
   assign fuse_k = int'(job_cfg[`ANM_JOB_FUSE_K]);
   assign pooled = job_cfg[`ANM_JOB_POOLED];
   assign cm_detect = (job_cfg[`ANM_JOB_CM_MODE] == 3'd3);
   assign cm_alone = (job_cfg[`ANM_JOB_CM_MODE] == 3'd4);
+  assign stagger = job_cfg[`ANM_JOB_ST_MODE];
 
   logic [`ANM_MAX_LOOKS-1:0] look_set;
   assign look_set = `ANM_MAX_LOOKS'((5'd1 << looks) - 5'd1);
@@ -151,14 +161,14 @@ module anm_decide_chk (
 
   a_k_of_l :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dc_valid && !pooled |-> dc_fused == ($countones(
+    dc_valid && !pooled && !stagger |-> dc_fused == ($countones(
       dc_mask
   ) >= fuse_k))
   else $error("decide: k-of-L fusion does not match the mask");
 
   a_part_k_of_l :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dc_valid && dc_fused && !pooled |-> int'(dc_snr_l) == $countones(
+    dc_valid && dc_fused && !pooled && !stagger |-> int'(dc_snr_l) == $countones(
       dc_mask
   ))
   else $error("decide: participating looks are not the declaring looks");
@@ -167,6 +177,36 @@ module anm_decide_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     dc_valid && dc_fused && pooled |-> int'(dc_snr_l) == looks)
   else $error("decide: pooled decision does not count every look");
+
+  // Stagger mode: no fusion, look 0 alone in the SNR sums
+  a_stagger_fused :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_valid && stagger |-> dc_fused == dc_mask[0])
+  else $error("decide: stagger mode fused bit is not look 0's decision");
+
+  a_stagger_part :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dc_valid && stagger |-> dc_snr_l == `ANM_NLOOK_W'(dc_mask[0]))
+  else $error("decide: stagger mode SNR does not take look 0 alone");
+
+  c_stagger_other_look :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_valid && stagger && !dc_mask[0] &&
+    dc_mask[`ANM_MAX_LOOKS-1:1] != '0);
+
+  // Per-look powers keep the fused powers' delay
+  /* verilator lint_off TICKCOUNT */
+  a_lp_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    age_reg == 5'(LATENCY) && dc_fp_valid |-> $past(
+      ws_fp_valid, LATENCY
+  ) && dc_lp_prev == $past(
+      ws_lp_prev, LATENCY
+  ) && dc_lp_cur == $past(
+      ws_lp_cur, LATENCY
+  ) && dc_lp_next == $past(
+      ws_lp_next, LATENCY
+  ))
+  else $error("decide: per-look powers not at the fused powers' latency");
+  /* verilator lint_on TICKCOUNT */
 
   a_shadow_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -197,5 +237,13 @@ bind anm_decide anm_decide_chk u_decide_chk (
     .dc_mask     (dc_mask),
     .dc_fused    (dc_fused),
     .dc_snr_l    (dc_snr_l),
-    .dc_blank    (dc_blank)
+    .dc_blank    (dc_blank),
+    .ws_fp_valid (ws_fp_valid),
+    .ws_lp_prev  (ws_lp_prev),
+    .ws_lp_cur   (ws_lp_cur),
+    .ws_lp_next  (ws_lp_next),
+    .dc_fp_valid (dc_fp_valid),
+    .dc_lp_prev  (dc_lp_prev),
+    .dc_lp_cur   (dc_lp_cur),
+    .dc_lp_next  (dc_lp_next)
 );

@@ -1,4 +1,4 @@
-// Window sum checks: scan bundle rules, fixed latency, running sums, blanking
+// Window sum checks: scan bundle rules, fixed latency, running sums, blanking, per-look powers
 
 `include "anm_defs.vh"
 
@@ -28,7 +28,13 @@ module anm_winsum_chk (
     input logic [`ANM_MAX_LOOKS*`ANM_WS_LOOK_W-1:0] ws_look,
     input logic [               `ANM_MAX_LOOKS-1:0] ws_blank,
     input logic [               `ANM_MAX_LOOKS-1:0] ws_fp_blank,
-    input logic                                     ws_fp_valid
+    input logic                                     ws_fp_valid,
+    input logic [                 `ANM_FUSED_W-1:0] ws_fp_prev,
+    input logic [                 `ANM_FUSED_W-1:0] ws_fp_cur,
+    input logic [                 `ANM_FUSED_W-1:0] ws_fp_next,
+    input logic [              `ANM_LOOK_BUS_W-1:0] ws_lp_prev,
+    input logic [              `ANM_LOOK_BUS_W-1:0] ws_lp_cur,
+    input logic [              `ANM_LOOK_BUS_W-1:0] ws_lp_next
 );
 
   localparam int LATENCY = `ANM_CELL_LATENCY;
@@ -275,6 +281,61 @@ module anm_winsum_chk (
     ws_valid && ws_fp_valid && arms_valid_reg[LATENCY-1] |-> ws_fp_blank == want.fp_blank)
   else $error("winsum: ws_fp_blank is not the set of column r+1");
 
+  // Per-look powers against the fused ones. The fused power sums the
+  // unblanked looks of the job, or look 0 alone in stagger mode.
+  logic stagger;
+  logic job_known_reg;
+  logic [`ANM_MAX_LOOKS-1:0] look_set;
+  logic [`ANM_MAX_LOOKS-1:0] fuse_set;
+  logic [`ANM_LOOK_BUS_W-1:0] beyond_words;
+
+  assign stagger  = job_cfg[`ANM_JOB_ST_MODE];
+  assign look_set = `ANM_MAX_LOOKS'((5'd1 << job_cfg[`ANM_JOB_LOOKS]) - 5'd1);
+
+  // The job settings are known from the first job_clear on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_known_reg <= 1'b0;
+    end else if (job_clear) begin
+      job_known_reg <= 1'b1;
+    end
+  end
+  assign fuse_set = (stagger ? `ANM_MAX_LOOKS'(1) : look_set) & ~ws_fp_blank;
+
+  always_comb begin
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      beyond_words[l*`ANM_POWER_W+:`ANM_POWER_W] = {`ANM_POWER_W{!look_set[l]}};
+    end
+  end
+
+  function automatic logic [`ANM_FUSED_W-1:0] look_sum(input logic [`ANM_LOOK_BUS_W-1:0] words,
+                                                       input logic [`ANM_MAX_LOOKS-1:0] set);
+    look_sum = '0;
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      if (set[l]) look_sum += `ANM_FUSED_W'(words[l*`ANM_POWER_W+:`ANM_POWER_W]);
+    end
+  endfunction
+
+  a_lp_looks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ws_fp_valid && job_known_reg |-> ((ws_lp_prev | ws_lp_cur | ws_lp_next) & beyond_words) == '0)
+  else $error("winsum: per-look power of a look beyond L");
+
+  a_lp_fused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ws_fp_valid && job_known_reg |-> ws_fp_prev == look_sum(
+      ws_lp_prev, fuse_set
+  ) && ws_fp_cur == look_sum(
+      ws_lp_cur, fuse_set
+  ) && ws_fp_next == look_sum(
+      ws_lp_next, fuse_set
+  ))
+  else $error("winsum: fused powers are not the sum of the per-look powers");
+
+  c_stagger_look0_blanked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ws_fp_valid && stagger && ws_fp_blank[0] && ws_lp_cur[`ANM_POWER_W-1:0] != '0);
+
 endmodule
 
 // The per-look running sum checker sits with the unit checker
@@ -454,7 +515,13 @@ bind anm_winsum anm_winsum_chk u_winsum_chk (
     .ws_look      (ws_look),
     .ws_blank     (ws_blank),
     .ws_fp_blank  (ws_fp_blank),
-    .ws_fp_valid  (ws_fp_valid)
+    .ws_fp_valid  (ws_fp_valid),
+    .ws_fp_prev   (ws_fp_prev),
+    .ws_fp_cur    (ws_fp_cur),
+    .ws_fp_next   (ws_fp_next),
+    .ws_lp_prev   (ws_lp_prev),
+    .ws_lp_cur    (ws_lp_cur),
+    .ws_lp_next   (ws_lp_next)
 );
 
 bind anm_winsum_look anm_winsum_look_chk #(

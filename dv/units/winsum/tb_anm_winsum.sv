@@ -44,6 +44,9 @@ module tb_anm_winsum;
   logic [                 `ANM_FUSED_W-1:0] ws_fp_cur;
   logic [                 `ANM_FUSED_W-1:0] ws_fp_next;
   logic                                     ws_fp_valid;
+  logic [              `ANM_LOOK_BUS_W-1:0] ws_lp_prev;
+  logic [              `ANM_LOOK_BUS_W-1:0] ws_lp_cur;
+  logic [              `ANM_LOOK_BUS_W-1:0] ws_lp_next;
 
   anm_winsum dut (
       .clk          (clk),
@@ -76,7 +79,10 @@ module tb_anm_winsum;
       .ws_fp_cur    (ws_fp_cur),
       .ws_fp_next   (ws_fp_next),
       .ws_fp_blank  (ws_fp_blank),
-      .ws_fp_valid  (ws_fp_valid)
+      .ws_fp_valid  (ws_fp_valid),
+      .ws_lp_prev   (ws_lp_prev),
+      .ws_lp_cur    (ws_lp_cur),
+      .ws_lp_next   (ws_lp_next)
   );
 
   initial begin
@@ -88,6 +94,7 @@ module tb_anm_winsum;
   int num_looks, range_size, doppler_size, tr, gr, td, gd;
   bit [31:0] censor;
   bit alias_neighbours;
+  bit stagger;
   bit [31:0] power_map[LOOKS][MAX_D][MAX_R];
   bit blank_map[LOOKS][MAX_R];
   int blanked_cells;
@@ -106,6 +113,9 @@ module tb_anm_winsum;
     bit [`ANM_FUSED_W-1:0] fp_prev;
     bit [`ANM_FUSED_W-1:0] fp_cur;
     bit [`ANM_FUSED_W-1:0] fp_next;
+    bit [`ANM_LOOK_BUS_W-1:0] lp_prev;
+    bit [`ANM_LOOK_BUS_W-1:0] lp_cur;
+    bit [`ANM_LOOK_BUS_W-1:0] lp_next;
   } cell_t;
 
   cell_t expected[$];
@@ -201,9 +211,17 @@ module tb_anm_winsum;
   function automatic bit [`ANM_FUSED_W-1:0] fused(int row, int col);
     bit [`ANM_FUSED_W-1:0] sum = '0;
     for (int l = 0; l < num_looks; l++) begin
+      if (stagger && l != 0) continue;
       if (!blank_map[l][col]) sum += {2'b00, power_map[l][row][col]};
     end
     return sum;
+  endfunction
+
+  // Raw words of every look, blanked or not
+  function automatic bit [`ANM_LOOK_BUS_W-1:0] look_words(int row, int col);
+    bit [`ANM_LOOK_BUS_W-1:0] words = '0;
+    for (int l = 0; l < num_looks; l++) words[l*32+:32] = power_map[l][row][col];
+    return words;
   endfunction
 
   function automatic bit [LOOKS-1:0] blanked(int col);
@@ -226,6 +244,9 @@ module tb_anm_winsum;
       e.fp_prev  = fused(wrap(row - 1), col + 1);
       e.fp_cur   = fused(row, col + 1);
       e.fp_next  = fused(wrap(row + 1), col + 1);
+      e.lp_prev  = look_words(wrap(row - 1), col + 1);
+      e.lp_cur   = look_words(row, col + 1);
+      e.lp_next  = look_words(wrap(row + 1), col + 1);
     end
     return e;
   endfunction
@@ -299,6 +320,18 @@ module tb_anm_winsum;
                   e.fp_prev,
                   e.fp_cur,
                   e.fp_next
+                  ));
+            check(ws_lp_prev == e.lp_prev && ws_lp_cur == e.lp_cur && ws_lp_next == e.lp_next,
+                  $sformatf(
+                  "row %0d col %0d: per-look %h %h %h want %h %h %h",
+                  e.row,
+                  e.col,
+                  ws_lp_prev,
+                  ws_lp_cur,
+                  ws_lp_next,
+                  e.lp_prev,
+                  e.lp_cur,
+                  e.lp_next
                   ));
           end
         end
@@ -412,7 +445,8 @@ module tb_anm_winsum;
   endtask
 
   task automatic run_job(int job, int looks_in, int r_in, int d_in, int tr_in, int gr_in, int td_in,
-                         int gd_in, int censor_kind, int gap_percent, int blank_kind = 0);
+                         int gd_in, int censor_kind, int gap_percent, int blank_kind = 0,
+                         bit stagger_in = 1'b0);
     num_looks = looks_in;
     range_size = r_in;
     doppler_size = d_in;
@@ -426,6 +460,7 @@ module tb_anm_winsum;
       2: censor = 32'd0;
       default: censor = $urandom();
     endcase
+    stagger = stagger_in;
     alias_neighbours = (doppler_size == 1) && ($urandom_range(0, 1) == 1);
     make_blanks(blank_kind);
     for (int l = 0; l < LOOKS; l++)
@@ -433,9 +468,9 @@ module tb_anm_winsum;
         for (int r = 0; r < MAX_R; r++)
           power_map[l][d][r] = (l < num_looks) ? random_word() : 32'd0;
     $display(
-        "job %0d: L=%0d R=%0d D=%0d Tr=%0d Gr=%0d Td=%0d Gd=%0d censor=%h gaps=%0d%%%s blank %0d (%0d)",
+        "job %0d: L=%0d R=%0d D=%0d Tr=%0d Gr=%0d Td=%0d Gd=%0d censor=%h gaps=%0d%%%s blank %0d (%0d)%s",
         job, num_looks, range_size, doppler_size, tr, gr, td, gd, censor, gap_percent,
-        alias_neighbours ? " aliased" : "", blank_kind, blanked_cells);
+        alias_neighbours ? " aliased" : "", blank_kind, blanked_cells, stagger ? " stagger" : "");
 
     @(negedge clk);
     job_cfg = {`ANM_JOB_W{1'b1}};
@@ -447,6 +482,7 @@ module tb_anm_winsum;
     job_cfg[`ANM_JOB_TD] = 4'(td);
     job_cfg[`ANM_JOB_GD] = 2'(gd);
     job_cfg[`ANM_JOB_CENSOR] = censor;
+    job_cfg[`ANM_JOB_ST_MODE] = stagger;
     job_clear = 1'b1;
     @(negedge clk);
     job_clear = 1'b0;
@@ -485,8 +521,13 @@ module tb_anm_winsum;
     run_job(11, 2, 20, 1, 4, 2, 0, 0, 3, 0, 4);
     run_job(12, 1, 9, 3, 2, 1, 1, 0, 3, 10, 2);
 
+    // Stagger mode: look 0 alone in the fused powers
+    run_job(13, 2, 12, 3, 2, 1, 1, 0, 3, 10, 2, 1'b1);
+    run_job(14, 4, 30, 5, 4, 2, 2, 1, 3, 20, 3, 1'b1);
+    run_job(15, 3, 9, 1, 2, 0, 0, 0, 3, 0, 4, 1'b1);
+
     // Random settings
-    for (int job = 13; job < jobs; job++) begin
+    for (int job = 16; job < jobs; job++) begin
       automatic int l = $urandom_range(1, 4);
       automatic int t = $urandom_range(1, 6);
       automatic int g = $urandom_range(0, 4);
@@ -500,7 +541,7 @@ module tb_anm_winsum;
         d  = $urandom_range(1, 2);
       end
       run_job(job, l, r, d, t, g, dt, dg, $urandom_range(0, 3), $urandom_range(0, 3) * 15,
-              $urandom_range(0, 4));
+              $urandom_range(0, 4), (l >= 2) && ($urandom_range(0, 3) == 0));
     end
 
     check(cells_seen > 0, "no bundles seen");

@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/anm_ram_1r1w.v
 rtl/anm_winsum_delay.v
 rtl/anm_winsum_look.v
 rtl/anm_winsum_arm.v
