@@ -30,6 +30,10 @@ rtl/anm_log2.v
 rtl/anm_snr.v
 rtl/anm_interp.v
 rtl/anm_peak.v
+rtl/anm_dres_fold.v
+rtl/anm_dres_store.v
+rtl/anm_dres_match.v
+rtl/anm_dres.v
 rtl/anm_gather.v
 rtl/anm_cmap_mulcmp.v
 rtl/anm_cmap_fetch.v

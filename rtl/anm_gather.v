@@ -5,63 +5,79 @@
 // for the snapshot write and the cube read, then the record write. The data
 // path forwards snapshot beats to the writer in request order and appends
 // each record beat, so the issuer can run a few detections ahead of the
-// data. A detection is counted once all of its write acks are back.
+// data. A detection is counted once all of its write acks are back. In
+// stagger mode the detections are the resolved look-0 entries from dres, and
+// a matched look takes its snapshot from its own matched cell.
 
 `include "anm_defs.vh"
 
 module anm_gather (
-    input  wire                       clk,
-    input  wire                       rst_n,
+    input  wire                                         clk,
+    input  wire                                         rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the look, cap, base and stride fields are used here
-    input  wire [`ANM_JOB_BASE_W-1:0] job_cfg,
+    input  wire [                  `ANM_JOB_BASE_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                       job_clear,
-    input  wire                       unwind,
-    input  wire                       pk_valid,
-    input  wire                       pk_frame_end,
-    input  wire [ `ANM_DOPPLER_W-1:0] pk_row,
-    input  wire [   `ANM_RANGE_W-1:0] pk_col,
-    input  wire [ `ANM_MAX_LOOKS-1:0] pk_mask,
-    input  wire [   `ANM_NLOOK_W-1:0] pk_npart,
-    input  wire [     `ANM_SNR_W-1:0] pk_snr,
-    input  wire                       pk_noise_zero,
-    input  wire                       pk_cut_zero,
-    input  wire [   `ANM_FUSED_W-1:0] pk_fp,
-    input  wire [  `ANM_OFFSET_W-1:0] pk_roff,
-    input  wire [  `ANM_OFFSET_W-1:0] pk_doff,
-    input  wire [`ANM_LOOK_BUS_W-1:0] pk_cut,
-    input  wire [ `ANM_MAX_LOOKS-1:0] pk_blank,
-    output wire                       det_room,
-    output wire                       rd_cmd_valid,
-    input  wire                       rd_cmd_ready,
-    output wire [    `ANM_ADDR_W-1:0] rd_cmd_addr,
-    output wire [   `ANM_BEATS_W-1:0] rd_cmd_beats,
-    input  wire                       snap_valid,
-    output wire                       snap_ready,
-    input  wire [    `ANM_DATA_W-1:0] snap_data,
+    input  wire                                         job_stagger,
+    input  wire                                         job_clear,
+    input  wire                                         unwind,
+    input  wire                                         pk_valid,
+    input  wire                                         pk_frame_end,
+    input  wire [                   `ANM_DOPPLER_W-1:0] pk_row,
+    input  wire [                     `ANM_RANGE_W-1:0] pk_col,
+    input  wire [                   `ANM_MAX_LOOKS-1:0] pk_mask,
+    input  wire [                     `ANM_NLOOK_W-1:0] pk_npart,
+    input  wire [                       `ANM_SNR_W-1:0] pk_snr,
+    input  wire                                         pk_noise_zero,
+    input  wire                                         pk_cut_zero,
+    input  wire [                     `ANM_FUSED_W-1:0] pk_fp,
+    input  wire [                    `ANM_OFFSET_W-1:0] pk_roff,
+    input  wire [                    `ANM_OFFSET_W-1:0] pk_doff,
+    input  wire [                  `ANM_LOOK_BUS_W-1:0] pk_cut,
+    input  wire [                   `ANM_MAX_LOOKS-1:0] pk_blank,
+    input  wire [                  `ANM_ST_STATE_W-1:0] pk_state,
+    input  wire [                      `ANM_FOLD_W-1:0] pk_fold,
+    input  wire [                      `ANM_NACC_W-1:0] pk_nacc,
+    input  wire [                   `ANM_MAX_LOOKS-2:0] pk_matched,
+    input  wire [(`ANM_MAX_LOOKS-1)*`ANM_MATCH_D_W-1:0] pk_match_d,
+    input  wire [   (`ANM_MAX_LOOKS-1)*`ANM_STEP_W-1:0] pk_match_step,
+    output wire                                         det_room,
+    output wire                                         rd_cmd_valid,
+    input  wire                                         rd_cmd_ready,
+    output wire [                      `ANM_ADDR_W-1:0] rd_cmd_addr,
+    output wire [                     `ANM_BEATS_W-1:0] rd_cmd_beats,
+    input  wire                                         snap_valid,
+    output wire                                         snap_ready,
+    input  wire [                      `ANM_DATA_W-1:0] snap_data,
     /* verilator lint_off UNUSEDSIGNAL */
     // Snapshot runs are counted in beats, the checker compares the marker
-    input  wire                       snap_last,
+    input  wire                                         snap_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                       wr_req_valid,
-    input  wire                       wr_req_ready,
-    output wire [    `ANM_ADDR_W-1:0] wr_req_addr,
-    output wire [   `ANM_BEATS_W-1:0] wr_req_beats,
-    output wire                       wr_data_valid,
-    input  wire                       wr_data_ready,
-    output wire [    `ANM_DATA_W-1:0] wr_data,
-    input  wire                       wr_ack,
-    output wire [  `ANM_RECCNT_W-1:0] record_count,
-    output wire                       overflow,
-    output wire                       frame_done,
-    output wire                       idle
+    output wire                                         wr_req_valid,
+    input  wire                                         wr_req_ready,
+    output wire [                      `ANM_ADDR_W-1:0] wr_req_addr,
+    output wire [                     `ANM_BEATS_W-1:0] wr_req_beats,
+    output wire                                         wr_data_valid,
+    input  wire                                         wr_data_ready,
+    output wire [                      `ANM_DATA_W-1:0] wr_data,
+    input  wire                                         wr_ack,
+    output wire [                    `ANM_RECCNT_W-1:0] record_count,
+    output wire                                         overflow,
+    output wire                                         frame_done,
+    output wire                                         idle
 );
 
   // Detection fields, packed in this order
+  localparam MATCH_LOOKS = `ANM_MAX_LOOKS - 1;
+  localparam MATCH_D_W = MATCH_LOOKS * `ANM_MATCH_D_W;
+  localparam MATCH_STEP_W = MATCH_LOOKS * `ANM_STEP_W;
+  localparam STAGGER_W = `ANM_ST_STATE_W + `ANM_FOLD_W + `ANM_NACC_W + MATCH_LOOKS + MATCH_D_W +
+                         MATCH_STEP_W;
   localparam DET_W = `ANM_DOPPLER_W + `ANM_RANGE_W + 2 * `ANM_MAX_LOOKS + `ANM_NLOOK_W + `ANM_SNR_W +
-                     2 + `ANM_FUSED_W + 2 * `ANM_OFFSET_W + `ANM_LOOK_BUS_W;
+                     2 + `ANM_FUSED_W + 2 * `ANM_OFFSET_W + `ANM_LOOK_BUS_W + STAGGER_W;
   localparam DET_COL_LSB = DET_W - `ANM_DOPPLER_W - `ANM_RANGE_W;
+  localparam DET_MATCHED_LSB = MATCH_D_W + MATCH_STEP_W;
+  localparam REC_MATCH_LSB = 3 * `ANM_WORD_W;
 
   localparam DETQ_DEPTH = `ANM_DETQ_DEPTH;
   localparam DETQ_COUNT_W = $clog2(DETQ_DEPTH + 4);
@@ -91,13 +107,16 @@ module anm_gather (
   // Job values
   reg [`ANM_NLOOK_W-1:0] looks_reg;
   reg [`ANM_RECCNT_W-1:0] cap_reg;
+  reg stagger_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
-      looks_reg <= ONE_LOOK;
-      cap_reg   <= {`ANM_RECCNT_W{1'b0}};
+      looks_reg   <= ONE_LOOK;
+      cap_reg     <= {`ANM_RECCNT_W{1'b0}};
+      stagger_reg <= 1'b0;
     end else if (job_clear) begin
-      looks_reg <= job_cfg[`ANM_JOB_LOOKS];
-      cap_reg   <= job_cfg[`ANM_JOB_CAP];
+      looks_reg   <= job_cfg[`ANM_JOB_LOOKS];
+      cap_reg     <= job_cfg[`ANM_JOB_CAP];
+      stagger_reg <= job_stagger;
     end
   end
 
@@ -125,7 +144,13 @@ module anm_gather (
     pk_fp,
     pk_roff,
     pk_doff,
-    pk_cut
+    pk_cut,
+    pk_state,
+    pk_fold,
+    pk_nacc,
+    pk_matched,
+    pk_match_d,
+    pk_match_step
   };
   wire detq_out_valid;
   wire detq_out_ready;
@@ -209,6 +234,9 @@ module anm_gather (
   reg [`ANM_ADDR_W-1:0] col_step_reg;
   reg [`ANM_ADDR_W-1:0] snap_addr_reg;
   reg [`ANM_ADDR_W-1:0] rec_addr_reg;
+  reg [MATCH_LOOKS-1:0] matched_reg;
+  reg [MATCH_D_W-1:0] match_d_reg;
+  reg [MATCH_STEP_W-1:0] match_step_reg;
 
   wire start = (iss_state_reg == ISS_IDLE) && !unwind && detq_out_valid && recq_in_ready;
   assign detq_out_ready = start;
@@ -216,6 +244,9 @@ module anm_gather (
 
   wire [`ANM_DOPPLER_W-1:0] start_row = detq_out_data[DET_W-1-:`ANM_DOPPLER_W];
   wire [`ANM_RANGE_W-1:0] start_col = detq_out_data[DET_COL_LSB+:`ANM_RANGE_W];
+  wire [MATCH_LOOKS-1:0] start_matched = detq_out_data[DET_MATCHED_LSB+:MATCH_LOOKS];
+  wire [MATCH_D_W-1:0] start_match_d = detq_out_data[MATCH_STEP_W+:MATCH_D_W];
+  wire [MATCH_STEP_W-1:0] start_match_step = detq_out_data[MATCH_STEP_W-1:0];
   wire [`ANM_NLOOK_W-1:0] look_count = {1'b0, look_reg} + 1'b1;
   wire last_look = (look_count == looks_reg);
   wire [`ANM_LOOK_W-1:0] look_select = start ? {`ANM_LOOK_W{1'b0}} : look_reg + 1'b1;
@@ -243,6 +274,26 @@ module anm_gather (
         look_base       = job_cfg[`ANM_JOB_CUBE_BASE_LSB(l)+:`ANM_ADDR_W];
         look_row_stride = job_cfg[`ANM_JOB_DSTRIDE_LSB(l)+:`ANM_STRIDE_W];
         look_col_stride = job_cfg[`ANM_JOB_RSTRIDE_LSB(l)+:`ANM_STRIDE_W];
+      end
+    end
+  end
+
+  // Cell of the look the issuer starts next. A later look of a stagger entry
+  // uses its matched cell when it has one.
+  reg look_matched;
+  reg [`ANM_DOPPLER_W-1:0] look_row;
+  reg [`ANM_RANGE_W-1:0] look_col;
+  always @(*) begin
+    look_matched = 1'b0;
+    look_row = {1'b0, match_d_reg[0+:`ANM_MATCH_D_W]};
+    look_col = col_reg + {{(`ANM_RANGE_W - `ANM_STEP_W) {match_step_reg[`ANM_STEP_W-1]}},
+                          match_step_reg[0+:`ANM_STEP_W]};
+    for (l = 1; l < `ANM_MAX_LOOKS; l = l + 1) begin
+      if (look_select == l[`ANM_LOOK_W-1:0]) begin
+        look_matched = stagger_reg && matched_reg[l-1];
+        look_row = {1'b0, match_d_reg[(l-1)*`ANM_MATCH_D_W+:`ANM_MATCH_D_W]};
+        look_col = col_reg + {{(`ANM_RANGE_W - `ANM_STEP_W) {match_step_reg[l*`ANM_STEP_W-1]}},
+                              match_step_reg[(l-1)*`ANM_STEP_W+:`ANM_STEP_W]};
       end
     end
   end
@@ -304,10 +355,13 @@ module anm_gather (
     if (start) begin
       row_reg <= start_row;
       col_reg <= start_col;
+      matched_reg <= start_matched;
+      match_d_reg <= start_match_d;
+      match_step_reg <= start_match_step;
     end
     if (load_look) begin
-      row_shift_reg <= start ? start_row : row_reg;
-      col_shift_reg <= start ? start_col : col_reg;
+      row_shift_reg <= start ? start_row : look_matched ? look_row : row_reg;
+      col_shift_reg <= start ? start_col : look_matched ? look_col : col_reg;
       cell_addr_reg <= look_base;
       row_step_reg  <= {{(`ANM_ADDR_W - `ANM_STRIDE_W) {1'b0}}, look_row_stride};
       col_step_reg  <= {{(`ANM_ADDR_W - `ANM_STRIDE_W) {1'b0}}, look_col_stride};
@@ -350,8 +404,15 @@ module anm_gather (
   wire [`ANM_OFFSET_W-1:0] rec_roff;
   wire [`ANM_OFFSET_W-1:0] rec_doff;
   wire [`ANM_LOOK_BUS_W-1:0] rec_cut;
+  wire [`ANM_ST_STATE_W-1:0] rec_state;
+  wire [`ANM_FOLD_W-1:0] rec_fold;
+  wire [`ANM_NACC_W-1:0] rec_nacc;
+  wire [MATCH_LOOKS-1:0] rec_matched;
+  wire [MATCH_D_W-1:0] rec_match_d;
+  wire [MATCH_STEP_W-1:0] rec_match_step;
   assign {rec_row, rec_col, rec_blank, rec_mask, rec_npart, rec_snr, rec_noise_zero, rec_cut_zero, rec_fp,
-          rec_roff, rec_doff, rec_cut} = recq_out_data;
+          rec_roff, rec_doff, rec_cut, rec_state, rec_fold, rec_nacc, rec_matched, rec_match_d,
+          rec_match_step} = recq_out_data;
 
   reg [`ANM_MAX_LOOKS-1:0] look_used;
   reg [`ANM_DATA_W-1:0] record;
@@ -372,6 +433,23 @@ module anm_gather (
     record[`ANM_REC_ROFF] = rec_roff;
     record[`ANM_REC_DOFF] = rec_doff;
     record[`ANM_REC_FP_LO] = rec_fp[`ANM_WORD_W-1:0];
+    // Stagger fields replace the fused power
+    if (stagger_reg) begin
+      record[`ANM_REC_NACC] = rec_nacc;
+      record[`ANM_REC_MATCHED] = rec_matched;
+      record[`ANM_REC_NPART] = ONE_LOOK;
+      record[`ANM_REC_STATE] = rec_state;
+      record[`ANM_REC_FOLD] = rec_fold;
+      record[`ANM_REC_MATCH] = {`ANM_WORD_W{1'b0}};
+      for (l = 0; l < MATCH_LOOKS; l = l + 1) begin
+        if (rec_matched[l]) begin
+          record[REC_MATCH_LSB+l*`ANM_REC_MATCH_W+:`ANM_MATCH_D_W] =
+              rec_match_d[l*`ANM_MATCH_D_W+:`ANM_MATCH_D_W];
+          record[REC_MATCH_LSB+l*`ANM_REC_MATCH_W+`ANM_MATCH_D_W+:`ANM_STEP_W] =
+              rec_match_step[l*`ANM_STEP_W+:`ANM_STEP_W];
+        end
+      end
+    end
     for (l = 0; l < `ANM_MAX_LOOKS; l = l + 1) begin
       if (look_used[l]) begin
         record[`ANM_REC_CUT_LSB+l*`ANM_WORD_W+:`ANM_WORD_W] = rec_cut[l*`ANM_WORD_W+:`ANM_WORD_W];

@@ -10,6 +10,8 @@ rtl/checkers/anm_os_chk.sv
 rtl/checkers/anm_decide_chk.sv
 rtl/checkers/anm_peak_chk.sv
 rtl/checkers/anm_gather_chk.sv
+rtl/checkers/anm_dres_store_chk.sv
+rtl/checkers/anm_dres_chk.sv
 rtl/checkers/anm_apb_chk.sv
 rtl/checkers/anm_axi_chk.sv
 rtl/checkers/anm_cfar_chk.sv

@@ -64,7 +64,14 @@ module anm_cover_chk (
     // Records
     input logic pk_valid,
     input logic pk_noise_zero,
-    input logic pk_cut_zero
+    input logic pk_cut_zero,
+
+    // Stagger mode
+    input logic                       dr_valid,
+    input logic [`ANM_ST_STATE_W-1:0] dr_state,
+    input logic [ `ANM_MAX_LOOKS-2:0] dr_matched,
+    input logic                       list_overflow,
+    input logic                       table_overflow
 );
 
   localparam int NB_UP_LEFT = 0;
@@ -129,6 +136,31 @@ module anm_cover_chk (
   cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_CSHIFT]);
   c_cfg_calign :
   cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_CALIGN]);
+  c_cfg_slooks :
+  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_SLOOKS]);
+  c_cfg_spool :
+  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_SPOOL]);
+  c_cfg_salias :
+  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_SALIAS]);
+
+  // Stagger mode: resolve states, matches over the range neighbours and the
+  // two overflows
+  wire stagger = job_cfg[`ANM_JOB_ST_MODE];
+
+  c_st_done :
+  cover property (@(posedge clk) disable iff (!rst_n) done && stagger);
+  c_st_resolved :
+  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && dr_state == `ANM_ST_RESOLVED);
+  c_st_ambiguous :
+  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && dr_state == `ANM_ST_AMBIGUOUS);
+  c_st_unresolved :
+  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && dr_state == `ANM_ST_UNRESOLVED);
+  c_st_all_matched :
+  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && dr_matched == '1);
+  c_st_list_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) done && stagger && list_overflow);
+  c_st_table_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) done && table_overflow);
 
   // Error responses by source
   wire rd_cube = rd_err_valid && (rd_err_source == `ANM_ERR_SRC_CUBE);
@@ -398,5 +430,10 @@ bind anm_cfar anm_cover_chk u_cover_chk (
     .s1_down_right (u_peak.s1_power_reg[7]),
     .pk_valid      (pk_valid),
     .pk_noise_zero (pk_noise_zero),
-    .pk_cut_zero   (pk_cut_zero)
+    .pk_cut_zero   (pk_cut_zero),
+    .dr_valid      (dr_valid),
+    .dr_state      (dr_state),
+    .dr_matched    (dr_matched),
+    .list_overflow (dr_list_overflow),
+    .table_overflow(dr_table_overflow)
 );

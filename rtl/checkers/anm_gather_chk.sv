@@ -1,42 +1,49 @@
-// Gather checker: handshakes, queue, cap, record count and record position and blank fields
+// Gather checker: handshakes, queue, cap, record count, record position, blank and stagger fields
 
 `include "anm_defs.vh"
 
 module anm_gather_chk (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      job_clear,
-    input logic                      unwind,
-    input logic                      pk_valid,
-    input logic [`ANM_DOPPLER_W-1:0] pk_row,
-    input logic [  `ANM_RANGE_W-1:0] pk_col,
-    input logic [`ANM_MAX_LOOKS-1:0] pk_blank,
-    input logic [  `ANM_NLOOK_W-1:0] looks,
-    input logic                      take_record,
-    input logic [   `ANM_DATA_W-1:0] record,
-    input logic                      rd_cmd_valid,
-    input logic                      rd_cmd_ready,
-    input logic [   `ANM_ADDR_W-1:0] rd_cmd_addr,
-    input logic [  `ANM_BEATS_W-1:0] rd_cmd_beats,
-    input logic                      snap_valid,
-    input logic                      snap_ready,
-    input logic [   `ANM_DATA_W-1:0] snap_data,
-    input logic                      snap_last,
-    input logic                      wr_req_valid,
-    input logic                      wr_req_ready,
-    input logic [   `ANM_ADDR_W-1:0] wr_req_addr,
-    input logic [  `ANM_BEATS_W-1:0] wr_req_beats,
-    input logic                      wr_data_valid,
-    input logic                      wr_data_ready,
-    input logic [   `ANM_DATA_W-1:0] wr_data,
-    input logic                      detq_in_valid,
-    input logic                      detq_in_ready,
-    input logic                      take_beat,
-    input logic                      last_beat,
-    input logic [ `ANM_RECCNT_W-1:0] kept_count,
-    input logic [ `ANM_RECCNT_W-1:0] cap,
-    input logic [ `ANM_RECCNT_W-1:0] record_count,
-    input logic                      overflow
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         job_clear,
+    input logic                                         unwind,
+    input logic                                         pk_valid,
+    input logic [                   `ANM_DOPPLER_W-1:0] pk_row,
+    input logic [                     `ANM_RANGE_W-1:0] pk_col,
+    input logic [                   `ANM_MAX_LOOKS-1:0] pk_blank,
+    input logic [                  `ANM_ST_STATE_W-1:0] pk_state,
+    input logic [                      `ANM_FOLD_W-1:0] pk_fold,
+    input logic [                      `ANM_NACC_W-1:0] pk_nacc,
+    input logic [                   `ANM_MAX_LOOKS-2:0] pk_matched,
+    input logic [(`ANM_MAX_LOOKS-1)*`ANM_MATCH_D_W-1:0] pk_match_d,
+    input logic [   (`ANM_MAX_LOOKS-1)*`ANM_STEP_W-1:0] pk_match_step,
+    input logic                                         stagger,
+    input logic [                     `ANM_NLOOK_W-1:0] looks,
+    input logic                                         take_record,
+    input logic [                      `ANM_DATA_W-1:0] record,
+    input logic                                         rd_cmd_valid,
+    input logic                                         rd_cmd_ready,
+    input logic [                      `ANM_ADDR_W-1:0] rd_cmd_addr,
+    input logic [                     `ANM_BEATS_W-1:0] rd_cmd_beats,
+    input logic                                         snap_valid,
+    input logic                                         snap_ready,
+    input logic [                      `ANM_DATA_W-1:0] snap_data,
+    input logic                                         snap_last,
+    input logic                                         wr_req_valid,
+    input logic                                         wr_req_ready,
+    input logic [                      `ANM_ADDR_W-1:0] wr_req_addr,
+    input logic [                     `ANM_BEATS_W-1:0] wr_req_beats,
+    input logic                                         wr_data_valid,
+    input logic                                         wr_data_ready,
+    input logic [                      `ANM_DATA_W-1:0] wr_data,
+    input logic                                         detq_in_valid,
+    input logic                                         detq_in_ready,
+    input logic                                         take_beat,
+    input logic                                         last_beat,
+    input logic [                    `ANM_RECCNT_W-1:0] kept_count,
+    input logic [                    `ANM_RECCNT_W-1:0] cap,
+    input logic [                    `ANM_RECCNT_W-1:0] record_count,
+    input logic                                         overflow
 );
 
   // Requests are withdrawn when unwinding starts, and the reader stops
@@ -121,8 +128,14 @@ module anm_gather_chk (
   // of their detection, the looks at or above L cleared
   typedef struct packed {
     logic [`ANM_DOPPLER_W-1:0] row;
-    logic [`ANM_RANGE_W-1:0]   col;
+    logic [`ANM_RANGE_W-1:0] col;
     logic [`ANM_MAX_LOOKS-1:0] blank;
+    logic [`ANM_ST_STATE_W-1:0] state;
+    logic [`ANM_FOLD_W-1:0] fold;
+    logic [`ANM_NACC_W-1:0] nacc;
+    logic [`ANM_MAX_LOOKS-2:0] matched;
+    logic [(`ANM_MAX_LOOKS-1)*`ANM_MATCH_D_W-1:0] match_d;
+    logic [(`ANM_MAX_LOOKS-1)*`ANM_STEP_W-1:0] match_step;
   } detection_t;
 
   detection_t kept_q[$];
@@ -139,7 +152,10 @@ module anm_gather_chk (
       unwound_reg <= 1'b0;
     end else begin
       if (unwind) unwound_reg <= 1'b1;
-      if (detq_in_valid && detq_in_ready) kept_q.push_back('{pk_row, pk_col, pk_blank});
+      if (detq_in_valid && detq_in_ready) begin
+        kept_q.push_back('{pk_row, pk_col, pk_blank, pk_state, pk_fold, pk_nacc, pk_matched,
+                         pk_match_d, pk_match_step});
+      end
       if (take_record && kept_q.size() != 0) void'(kept_q.pop_front());
     end
   end
@@ -164,6 +180,38 @@ module anm_gather_chk (
         head.row,
         head.col
     );
+
+  // Stagger records carry the resolve fields of their entry, one look taking
+  // part, and the matched cell of each matched look in word 3
+  logic [`ANM_WORD_W-1:0] match_word;
+
+  always_comb begin
+    match_word = '0;
+    for (int l = 0; l < `ANM_MAX_LOOKS - 1; l++) begin
+      if (head.matched[l]) begin
+        match_word[l*`ANM_REC_MATCH_W+:`ANM_MATCH_D_W] = head.match_d[l*`ANM_MATCH_D_W+:`ANM_MATCH_D_W];
+        match_word[l*`ANM_REC_MATCH_W+`ANM_MATCH_D_W+:`ANM_STEP_W] =
+            head.match_step[l*`ANM_STEP_W+:`ANM_STEP_W];
+      end
+    end
+  end
+
+  a_record_stagger :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound_reg)
+      take_record && kept_q.size() != 0 && stagger |->
+          record[`ANM_REC_NACC] == head.nacc && record[`ANM_REC_MATCHED] == head.matched &&
+          record[`ANM_REC_STATE] == head.state && record[`ANM_REC_FOLD] == head.fold &&
+          record[`ANM_REC_NPART] == `ANM_NLOOK_W'(1) && record[`ANM_REC_MATCH] == match_word)
+  else $error("gather stagger record fields differ from the resolved entry");
+
+  a_record_normal :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound_reg)
+      take_record && !stagger |-> record[`ANM_REC_NACC] == '0 && record[`ANM_REC_MATCHED] == '0 &&
+          record[`ANM_REC_STATE] == '0)
+  else $error("gather stagger fields set outside stagger mode");
+
+  c_record_stagger :
+  cover property (@(posedge clk) disable iff (!rst_n) take_record && stagger && head.matched != '0);
 
   c_record_blank :
   cover property (@(posedge clk) disable iff (!rst_n) take_record && record[`ANM_REC_BLANK] != '0);
@@ -203,6 +251,13 @@ bind anm_gather anm_gather_chk u_anm_gather_chk (
     .pk_row       (pk_row),
     .pk_col       (pk_col),
     .pk_blank     (pk_blank),
+    .pk_state     (pk_state),
+    .pk_fold      (pk_fold),
+    .pk_nacc      (pk_nacc),
+    .pk_matched   (pk_matched),
+    .pk_match_d   (pk_match_d),
+    .pk_match_step(pk_match_step),
+    .stagger      (stagger_reg),
     .looks        (looks_reg),
     .take_record  (take_record),
     .record       (record),

@@ -10,6 +10,10 @@ module tb_anm_gather;
   logic pk_valid = 0, pk_frame_end = 0, pk_noise_zero = 0, pk_cut_zero = 0;
   logic [8:0] pk_row = 0; logic [9:0] pk_col = 0; logic [3:0] pk_mask = 0; logic [2:0] pk_npart = 0; logic [3:0] pk_blank = 0;
   logic [15:0] pk_snr = 0, pk_roff = 0, pk_doff = 0; logic [33:0] pk_fp = 0; logic [127:0] pk_cut = 0;
+  // Stagger mode inputs: resolve fields of a look-0 entry
+  logic job_stagger = 0;
+  logic [1:0] pk_state = 0; logic [3:0] pk_fold = 0, pk_nacc = 0; logic [2:0] pk_matched = 0;
+  logic [23:0] pk_match_d = 0; logic [5:0] pk_match_step = 0;
   wire det_room;
   wire rd_cmd_valid; logic rd_cmd_ready = 0; wire [39:0] rd_cmd_addr; wire [13:0] rd_cmd_beats;
   logic snap_valid = 0; wire snap_ready; logic [255:0] snap_data = 0; logic snap_last = 0;
@@ -128,7 +132,7 @@ module tb_anm_gather;
     check(record_count <= cap, "record_count within cap");
   end
 
-  typedef struct { int d; int r; logic [255:0] rec; } det_t;
+  typedef struct { int d; int r; logic [255:0] rec; int cd[4]; int cr[4]; } det_t;
   det_t dets[$];
 
   function automatic logic [255:0] make_record(int d, int r, logic [3:0] mask, logic [2:0] np, logic [15:0] snr,
@@ -143,9 +147,32 @@ module tb_anm_gather;
     return v;
   endfunction
 
-  task automatic run_job(int jl, int jcap, int ndet, int jstall, int jack, int unwind_after);
+  // Stagger record: NACC and MATCHED in word 0, NPART 1, STATE and FOLD in
+  // word 1 where FP_HI was, and the matched cells in word 3 where FP_LO was
+  function automatic logic [255:0] make_stagger_record(int d, int r, logic [3:0] mask, logic [15:0] snr,
+      bit nz, bit cz, logic [15:0] ro, logic [15:0] dof, logic [127:0] cut, logic [3:0] blank,
+      logic [1:0] state, logic [3:0] fold, logic [3:0] nacc, logic [2:0] matched, logic [23:0] md,
+      logic [5:0] ms);
+    logic [255:0] v = '0;
+    v[9:0] = r; v[24:16] = d; v[47:32] = snr;
+    v[13:10] = nacc; v[27:25] = matched;
+    for (int l = 0; l < 4; l++) if (l < L) v[28 + l] = blank[l];
+    for (int l = 0; l < 4; l++) if (l < L) v[48 + l] = mask[l];
+    v[54:52] = 1; v[56] = nz; v[57] = cz; v[59:58] = state; v[63:60] = fold;
+    v[79:64] = ro; v[95:80] = dof;
+    for (int l = 0; l < 3; l++) if (matched[l]) begin
+      v[96 + 10*l +: 8] = md[8*l +: 8];
+      v[104 + 10*l +: 2] = ms[2*l +: 2];
+    end
+    for (int l = 0; l < L; l++) v[128 + 32*l +: 32] = cut[32*l +: 32];
+    return v;
+  endfunction
+
+  task automatic run_job(int jl, int jcap, int ndet, int jstall, int jack, int unwind_after,
+                         bit stagger = 0);
     int sent = 0;
     checking = 0;
+    job_stagger = stagger;
     L = jl; cap = jcap; stall = jstall; acklat_max = jack;
     job_cfg = '0;
     job_cfg[`ANM_JOB_LOOKS] = L; job_cfg[`ANM_JOB_CAP] = cap; job_cfg[`ANM_JOB_RANGE] = 512; job_cfg[`ANM_JOB_DOPPLER] = 256;
@@ -185,6 +212,23 @@ module tb_anm_gather;
         if (bl != 0) blank_records++;
         pk_frame_end = (sent == ndet - 1);
         e.d = d; e.r = r; e.rec = make_record(d, r, m, np, s, nz, cz, fp, ro, dof, cut, bl);
+        for (int l = 0; l < 4; l++) begin e.cd[l] = d; e.cr[l] = r; end
+        if (stagger) begin
+          logic [1:0] st; logic [3:0] fo, na; logic [2:0] mt; logic [23:0] md; logic [5:0] ms;
+          st = $urandom_range(2, 0); fo = $urandom; na = $urandom; md = '0; ms = '0;
+          mt = (st == 0) ? 3'b000 : 3'($urandom) & 3'((1 << (L - 1)) - 1);
+          for (int l = 1; l < L; l++) if (mt[l-1]) begin
+            int step;
+            step = $urandom_range(2, 0) - 1;
+            if (r + step < 0 || r + step > 511) step = 0;
+            md[8*(l-1) +: 8] = $urandom_range(255, 0);
+            ms[2*(l-1) +: 2] = 2'(step);
+            e.cd[l] = md[8*(l-1) +: 8]; e.cr[l] = r + step;
+            matched_snaps++;
+          end
+          pk_state = st; pk_fold = fo; pk_nacc = na; pk_matched = mt; pk_match_d = md; pk_match_step = ms;
+          e.rec = make_stagger_record(d, r, m, s, nz, cz, ro, dof, cut, bl, st, fo, na, mt, md, ms);
+        end
         dets.push_back(e);
         @(negedge clk); pk_valid = 0; pk_frame_end = 0;
         if (!det_room) room_waits++;
@@ -225,7 +269,7 @@ module tb_anm_gather;
         logic [39:0] ra = rec_base + 32 * j;
         check(mem.exists(ra) && mem[ra] == dets[j].rec, $sformatf("record %0d", j));
         for (int l = 0; l < L; l++) begin
-          logic [39:0] ca = cube_base[l] + dets[j].d * dstride[l] + dets[j].r * rstride[l];
+          logic [39:0] ca = cube_base[l] + dets[j].cd[l] * dstride[l] + dets[j].cr[l] * rstride[l];
           logic [39:0] sa = snap_base + 768 * (j * L + l);
           bit ok = 1;
           for (int b = 0; b < 24; b++) ok &= mem.exists(sa + 32 * b) && mem[sa + 32 * b] == cube_beat(ca + 32 * b);
@@ -234,10 +278,11 @@ module tb_anm_gather;
       end
       check(mem.num() == kept * (24 * L + 1), $sformatf("%0d beats written, expected %0d", mem.num(), kept * (24 * L + 1)));
     end
-    $display("job L=%0d cap=%0d detections=%0d stall=%0d acklat<=%0d done", L, cap, ndet, stall, acklat_max);
+    $display("job L=%0d cap=%0d detections=%0d stall=%0d acklat<=%0d stagger=%0d done", L, cap, ndet, stall,
+             acklat_max, stagger);
   endtask
 
-  int crossings, room_waits, blank_records;
+  int crossings, room_waits, blank_records, matched_snaps;
   // With this set, the blank bits above L are left clear as the peak unit sends them
   bit blank_looks_only = 0;
   initial begin
@@ -259,6 +304,12 @@ module tb_anm_gather;
     blank_looks_only = 1;
     for (int i = 0; i < 4; i++) run_job(i + 1, 4096, 30, 5, 20, -1);
     check(blank_records > 0, "records with blanked looks sent");
+    // Stagger records and snapshots of matched cells, also past the cap and unwound
+    for (int i = 0; i < 6; i++) run_job($urandom_range(4, 2), 4096, 40, $urandom_range(30, 0), $urandom_range(100, 1), -1, 1);
+    run_job(3, 9, 20, 10, 30, -1, 1);
+    run_job(4, 4096, 30, 10, 50, 12, 1);
+    run_job(2, 5, 5, 0, 3, -1, 0);     // a normal job after stagger jobs
+    check(matched_snaps > 0, "snapshots taken at matched cells");
     $display("%0d passed, %0d failed", pass, fail);
     if (fail) $fatal(1, "gather mismatches");
     $finish;
