@@ -39,6 +39,14 @@ TC_MAX = (1 << 24) - 1
 TI_MAX = (1 << 24) - 1
 MASK_BYTES = 64
 MASK_ALIGN = 64
+RHO_BITS = 18
+RHO_FRACTION = 16
+TAU_MAX = 0xFF
+MAX_FOLDS = 7
+TABLE_SLOTS = 8
+POSITION_FRACTION = 16
+TAU_ACCEPT_SHIFT = 11
+TAU_ALIAS_SHIFT = 12
 
 EST_CA, EST_GO, EST_SO, EST_WCA, EST_CC, EST_OS, EST_CMLD, EST_OS2D, EST_CMLD2D = range(9)
 EST_NAMES = {"CA": EST_CA, "GO": EST_GO, "SO": EST_SO, "WCA": EST_WCA,
@@ -77,6 +85,13 @@ CFGERR_IMODE = 15
 CFGERR_ICROSS = 16
 CFGERR_IEST = 17
 CFGERR_IALIGN = 18
+CFGERR_SLOOKS = 19
+CFGERR_SPOOL = 20
+CFGERR_SALIAS = 21
+
+ST_UNRESOLVED, ST_RESOLVED, ST_AMBIGUOUS = range(3)
+ST_NAMES = {ST_UNRESOLVED: "UNRESOLVED", ST_RESOLVED: "RESOLVED",
+            ST_AMBIGUOUS: "AMBIGUOUS"}
 
 # ERR_INFO SOURCE codes, bits [6:4]
 ERR_SOURCE_LSB = 4
@@ -132,6 +147,10 @@ REG_JOB_INTF_TI = 0x015C
 REG_JOB_INTF_PC = 0x0160
 REG_MASK_BASE_LO = 0x0164
 REG_MASK_BASE_HI = 0x0168
+REG_JOB_STAGGER = 0x016C
+REG_JOB_RHO1 = 0x0170
+REG_JOB_RHO2 = 0x0174
+REG_JOB_RHO3 = 0x0178
 REG_LOOK0 = 0x0180
 REG_LOOK_STRIDE = 0x0020
 LOOK_NFLOOR = 0x0018
@@ -141,7 +160,7 @@ REG_CMAP_CIN_LO = 0x0000
 REG_CMAP_CIN_HI = 0x0004
 REG_CMAP_COUT_LO = 0x0008
 REG_CMAP_COUT_HI = 0x000C
-ID_VALUE = 0x414E4D04
+ID_VALUE = 0x414E4D05
 
 CTRL_PUSH = 1 << 0
 CTRL_ABORT = 1 << 1
@@ -157,6 +176,7 @@ IRQ_TIMEOUT = 1 << 2
 RESULT_VALID = 1 << 31
 RESULT_OVF = 1 << 8
 RESULT_BLANK = 1 << 9
+RESULT_TOVF = 1 << 10
 RESULT_NBLANK_LSB = 16
 
 # Sentinel above every map word, for padding the OS window
@@ -203,6 +223,10 @@ class Job:
     pc: int = WORD_MAX
     nf: list = field(default_factory=lambda: [0] * MAX_LOOKS)
     mask_base: int = 0
+    smode: int = 0
+    folds: int = 0
+    tau: int = 0
+    rho: list = field(default_factory=lambda: [0] * (MAX_LOOKS - 1))
 
     @classmethod
     def from_dict(cls, fields):
@@ -224,6 +248,9 @@ class Job:
                 value = [int(v, 0) if isinstance(v, str) else v for v in value]
             if key in ("cube_base", "dstride", "rstride", "map_base", "cin", "cout", "nf"):
                 value = list(value) + [0] * (MAX_LOOKS - len(value))
+            if key == "rho":
+                value = [rho_raw(v) for v in value]
+                value = value + [0] * (MAX_LOOKS - 1 - len(value))
             setattr(job, key, value)
         return job
 
@@ -254,7 +281,11 @@ class Job:
             (REG_JOB_INTF_PC, self.pc & WORD_MAX),
             (REG_MASK_BASE_LO, self.mask_base & WORD_MAX),
             (REG_MASK_BASE_HI, (self.mask_base >> 32) & 0xFF),
+            (REG_JOB_STAGGER, (self.smode & 1) | (self.folds & 7) << 8
+             | (self.tau & TAU_MAX) << 16),
         ]
+        for look in range(1, MAX_LOOKS):
+            writes.append((REG_JOB_RHO1 + 4 * (look - 1), self.ratio(look)))
         for index in range(CHANNELS // 32):
             writes.append((REG_CHMASK0 + 4 * index,
                            (self.chmask >> (32 * index)) & WORD_MAX))
@@ -288,6 +319,24 @@ class Job:
     def blanking(self):
         """The column tests run (IMODE Absolute or Cross)."""
         return (self.imode & 3) in (IMODE_ABSOLUTE, IMODE_CROSS)
+
+    @property
+    def stagger(self):
+        return bool(self.smode & 1)
+
+    def ratio(self, look):
+        """Raw RHO field of look 1 to 3."""
+        return self.rho[look - 1] & ((1 << RHO_BITS) - 1)
+
+
+def rho_raw(value):
+    """A RHO field from a raw integer, a numeric string or a float ratio.
+    A float is rounded to the nearest 2^-16, halves upwards."""
+    if isinstance(value, str):
+        value = int(value, 0)
+    if isinstance(value, float):
+        return int(math.floor(value * (1 << RHO_FRACTION) + 0.5))
+    return int(value)
 
 
 class Memory:
@@ -347,7 +396,7 @@ def config_errors(job, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
     est = job.est & EST_MASK
     if est > EST_CMLD2D:
         bits |= 1 << CFGERR_EST
-    if not job.pooled and (job.fuse_k == 0 or job.fuse_k > job.looks):
+    if not job.pooled and not job.stagger and (job.fuse_k == 0 or job.fuse_k > job.looks):
         bits |= 1 << CFGERR_FUSE
     if est in (EST_OS, EST_CMLD) and (job.osk == 0 or job.osk > 2 * job.tr):
         bits |= 1 << CFGERR_OSK
@@ -389,6 +438,12 @@ def config_errors(job, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
         bits |= 1 << CFGERR_IEST
     if imode != IMODE_OFF and (job.mask_base & ADDR_MASK) % MASK_ALIGN:
         bits |= 1 << CFGERR_IALIGN
+    if job.stagger and job.looks < 2:
+        bits |= 1 << CFGERR_SLOOKS
+    if job.stagger and job.pooled:
+        bits |= 1 << CFGERR_SPOOL
+    if job.stagger and job.looks >= 2 and alias_step(job) is not None:
+        bits |= 1 << CFGERR_SALIAS
     return bits
 
 
@@ -996,6 +1051,233 @@ def detection_record(job, decisions, d, r):
     return fields, image
 
 
+# Stagger mode
+
+def position_modulus(job):
+    """Q = D*2^16, the circle of Doppler positions in 2^-16 bin."""
+    return job.doppler << POSITION_FRACTION
+
+
+def circular(value, modulus):
+    return value % modulus if modulus else 0
+
+
+def distance(x, y, modulus):
+    """Circular distance of two positions modulo Q."""
+    return min(circular(x - y, modulus), circular(y - x, modulus))
+
+
+def fold_constants(job, look):
+    """K_l(m) for m = -M to M and, for the alias check, up to 2M, built by
+    repeated addition of S_l = (D*rho_l) mod Q."""
+    modulus = position_modulus(job)
+    folds = job.folds & MAX_FOLDS
+    step = circular(job.doppler * job.ratio(look), modulus)
+    constants = {}
+    running = 0
+    for m in range(2 * folds + 1):
+        constants[m] = running
+        running = circular(running + step, modulus)
+    for m in range(1, folds + 1):
+        constants[-m] = circular(modulus - constants[m], modulus)
+    return constants
+
+
+def alias_step(job):
+    """The first h in 1..2M for which every other look puts hypotheses m and
+    m+h within 2*tau of each other, or None. Looks past the fourth have no
+    ratio and are not checked."""
+    folds = job.folds & MAX_FOLDS
+    modulus = position_modulus(job)
+    limit = (job.tau & TAU_MAX) << TAU_ALIAS_SHIFT
+    others = range(1, min(job.looks, MAX_LOOKS))
+    constants = {look: fold_constants(job, look) for look in others}
+    for step in range(1, 2 * folds + 1):
+        if all(distance(constants[look][step], 0, modulus) <= limit for look in others):
+            return step
+    return None
+
+
+def hypothesis_order(folds):
+    order = [0]
+    for m in range(1, folds + 1):
+        order += [m, -m]
+    return order
+
+
+def look_peaks(power, decided, blanked=None, filter_on=True):
+    """Detections of one look (D, R) bool: its declared cells, and with the
+    filter only those no neighbour of the look's own map suppresses. A
+    neighbour in a column blanked for the look is left out."""
+    decided = np.asarray(decided, dtype=bool)
+    if not filter_on:
+        return decided.copy()
+    power = np.asarray(power, dtype=np.int64)
+    rows, length = power.shape
+    d = np.arange(rows)[:, None]
+    r = np.arange(length)[None, :]
+    suppressed = np.zeros(power.shape, dtype=bool)
+    for i in (-1, 0, 1):
+        for j in (-1, 0, 1):
+            if i == 0 and j == 0:
+                continue
+            nd = (d + i) % rows
+            nr = r + j
+            inside = (nr >= 0) & (nr < length)
+            column = np.clip(nr, 0, length - 1)
+            valid = inside & ~((j == 0) & (nd == d))
+            if blanked is not None:
+                valid = valid & ~np.asarray(blanked, dtype=bool)[column]
+            neighbour = power[nd, column]
+            precedes = (nd < d) | ((nd == d) & (nr < r))
+            beats = (neighbour > power) | ((neighbour == power) & precedes
+                                           & decided[nd, column])
+            suppressed |= valid & beats
+    return decided & ~suppressed
+
+
+@dataclass
+class StaggerFrame:
+    peaks: list          # per look, (D, R) bool detections
+    entries: list        # look-0 list, (d, r) in scan order, at most CAP
+    tables: list         # per look, dict r -> [d, ...], empty for look 0
+    overflow: int = 0
+    table_overflow: int = 0
+    resolved: list = field(default_factory=list)
+
+
+def stagger_scan(job, decisions):
+    """Per-look detections, the look-0 list and the match tables of a frame."""
+    flags = decisions.blanked
+    peaks = []
+    for look in range(job.looks):
+        entry = decisions.looks[look]
+        blanked = None if flags is None else flags[look]
+        peaks.append(look_peaks(entry["sums"]["CUT"], entry["decided"], blanked,
+                                job.filter & 1))
+    found = [tuple(int(v) for v in cell) for cell in np.argwhere(peaks[0])]
+    frame = StaggerFrame(peaks, found[:job.cap], [{}])
+    frame.overflow = int(len(found) > job.cap)
+    for look in range(1, job.looks):
+        table = {}
+        for d, r in np.argwhere(peaks[look]):
+            slots = table.setdefault(int(r), [])
+            if len(slots) < TABLE_SLOTS:
+                slots.append(int(d))
+            else:
+                frame.table_overflow = 1
+        frame.tables.append(table)
+    return frame
+
+
+def resolve_entry(job, d0, r, tables, flags=None, constants=None):
+    """State, NACC, fold and matched cells of one look-0 entry.
+
+    matched maps each look with a matched cell to (d, step). errors gives the
+    chosen hypothesis' error of each of those looks, in 2^-16 bin.
+    """
+    if constants is None:
+        constants = {look: fold_constants(job, look) for look in range(1, job.looks)}
+    modulus = position_modulus(job)
+    limit = (job.tau & TAU_MAX) << TAU_ACCEPT_SHIFT
+    parts = [look for look in range(1, job.looks) if flags is None or not flags[look][r]]
+    unresolved = dict(state=ST_UNRESOLVED, nacc=0, fold=0, matched={}, errors={},
+                      parts=parts, accepted=[])
+    if not parts:
+        return unresolved
+    candidates = {}
+    for look in parts:
+        candidates[look] = [(d, step) for step in (-1, 0, 1) if 0 <= r + step < job.range
+                            for d in tables[look].get(r + step, [])]
+    base = {look: circular(d0 * job.ratio(look), modulus) for look in parts}
+    accepted = []
+    best = None
+    for m in hypothesis_order(job.folds & MAX_FOLDS):
+        picks, errors = {}, {}
+        for look in parts:
+            predicted = circular(base[look] + constants[look][m], modulus)
+            nearest = None
+            for d, step in candidates[look]:
+                error = distance(predicted, d << POSITION_FRACTION, modulus)
+                if nearest is None or error < nearest:
+                    nearest, picks[look] = error, (d, step)
+            if nearest is None or nearest > limit:
+                break
+            errors[look] = nearest
+        else:
+            accepted.append(m)
+            score = sum(errors.values())
+            if best is None or score < best[0]:
+                best = (score, m, picks, errors)
+    if not accepted:
+        unresolved["accepted"] = accepted
+        return unresolved
+    state = ST_RESOLVED if len(accepted) == 1 else ST_AMBIGUOUS
+    return dict(state=state, nacc=len(accepted), fold=best[1], matched=best[2],
+                errors=best[3], parts=parts, accepted=accepted, score=best[0])
+
+
+def stagger_frame(job, decisions):
+    """Scan and resolve pass of a stagger frame. Each look-0 entry gets its
+    resolution in frame.resolved, in list order."""
+    frame = stagger_scan(job, decisions)
+    constants = {look: fold_constants(job, look) for look in range(1, job.looks)}
+    for d0, r in frame.entries:
+        frame.resolved.append(resolve_entry(job, d0, r, frame.tables, decisions.blanked,
+                                            constants))
+    return frame
+
+
+def stagger_record(job, decisions, d, r, resolution):
+    """Fields and 32-byte image of a stagger record for the look-0 entry (d, r)."""
+    look0 = decisions.looks[0]
+    power = look0["sums"]["CUT"]
+    rows, length = power.shape
+    flags = decisions.blanked
+    sums = look0["sums"]
+    noise_sum = int(sums["U"][d, r] + sums["V"][d, r] + sums["A"][d, r] + sums["B"][d, r])
+    noise_count = int(sums["nU"][d, r] + sums["nV"][d, r]) + 2 * job.td
+    cut = int(power[d, r])
+    snr, cut_zero, noise_zero = snr_code(cut, 1, noise_sum, noise_count)
+
+    inside = 0 < r < length - 1
+    if inside and flags is not None:
+        inside = not (flags[0][r - 1] or flags[0][r + 1])
+    range_offset = parabolic_offset(power[d, r - 1], power[d, r], power[d, r + 1]) \
+        if inside else 0
+    doppler_offset = parabolic_offset(power[(d - 1) % rows, r], power[d, r],
+                                      power[(d + 1) % rows, r])
+
+    mask = sum(1 << look for look in range(job.looks)
+               if decisions.looks[look]["decided"][d, r])
+    blank = 0 if decisions.sets is None else int(decisions.sets[r])
+    matched_bits = 0
+    match_word = 0
+    cuts = [cut, 0, 0, 0]
+    cells = [(d, r)] + [(d, r)] * (job.looks - 1)
+    for look, (match_d, step) in resolution["matched"].items():
+        matched_bits |= 1 << (look - 1)
+        match_word |= ((match_d & 0xFF) | (step & 3) << 8) << (10 * (look - 1))
+        cuts[look] = int(decisions.looks[look]["sums"]["CUT"][match_d, r + step])
+        cells[look] = (match_d, r + step)
+    words = [0] * 8
+    words[0] = ((r & 0x3FF) | (resolution["nacc"] & 0xF) << 10 | (d & 0x1FF) << 16
+                | matched_bits << 25 | (blank & 0xF) << 28)
+    words[1] = (snr | mask << 16 | 1 << 20 | noise_zero << 24 | cut_zero << 25
+                | resolution["state"] << 26 | (resolution["fold"] & 0xF) << 28)
+    words[2] = (range_offset & 0xFFFF) | (doppler_offset & 0xFFFF) << 16
+    words[3] = match_word
+    words[4:8] = cuts
+    image = b"".join(w.to_bytes(4, "little") for w in words)
+    fields = dict(d=d, r=r, snr=snr, mask=mask, npart=1, noise_zero=noise_zero,
+                  cut_zero=cut_zero, range_offset=range_offset,
+                  doppler_offset=doppler_offset, blank=blank, cut=cuts,
+                  state=resolution["state"], nacc=resolution["nacc"],
+                  fold=resolution["fold"], matched=matched_bits,
+                  match=dict(resolution["matched"]), snap_cells=cells)
+    return fields, image
+
+
 # Whole job
 
 @dataclass
@@ -1015,10 +1297,13 @@ class JobResult:
     blank_flags: np.ndarray = None   # (L, R) bool, None when IMODE is Off
     blank_tested: int = 0
     nblank: int = 0
+    table_overflow: int = 0
+    stagger: StaggerFrame = None
 
     @property
     def status_word(self):
-        return (RESULT_VALID | (self.nblank << RESULT_NBLANK_LSB) | (self.blank_tested * RESULT_BLANK)
+        return (RESULT_VALID | (self.nblank << RESULT_NBLANK_LSB)
+                | (self.blank_tested * RESULT_BLANK) | (self.table_overflow * RESULT_TOVF)
                 | (self.overflow << 8) | self.status)
 
 
@@ -1068,6 +1353,9 @@ def run_job(job, mem, table, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
         for addr, data, mask in clutter_writes(job, updated):
             result.writes[addr] = (data, mask)
 
+    if job.stagger:
+        return stagger_job(job, mem, decisions, result)
+
     full = b"\xff" * BEAT_BYTES
     count = 0
     for d in range(job.doppler):
@@ -1090,5 +1378,27 @@ def run_job(job, mem, table, max_range=MAX_RANGE, max_doppler=MAX_DOPPLER):
                     result.writes[addr] = (snap[BEAT_BYTES * beat:BEAT_BYTES * (beat + 1)], full)
             result.records[(job.rec_base + RECORD_BYTES * count) & ADDR_MASK] = image
             count += 1
+    result.record_count = len(result.detections)
+    return result
+
+
+def stagger_job(job, mem, decisions, result):
+    """Records and snapshots of a stagger frame, in look-0 list order."""
+    full = b"\xff" * BEAT_BYTES
+    frame = stagger_frame(job, decisions)
+    result.stagger = frame
+    result.overflow = frame.overflow
+    result.table_overflow = frame.table_overflow
+    for index, ((d, r), resolution) in enumerate(zip(frame.entries, frame.resolved)):
+        fields, image = stagger_record(job, decisions, d, r, resolution)
+        fields["index"] = index
+        result.detections.append(fields)
+        for look, (cell_d, cell_r) in enumerate(fields["snap_cells"]):
+            snap = mem.read(cell_address(job, look, cell_d, cell_r), CELL_BYTES)
+            dest = job.snap_base + CELL_BYTES * (index * job.looks + look)
+            for beat in range(CELL_BEATS):
+                addr = (dest + BEAT_BYTES * beat) & ADDR_MASK
+                result.writes[addr] = (snap[BEAT_BYTES * beat:BEAT_BYTES * (beat + 1)], full)
+        result.records[(job.rec_base + RECORD_BYTES * index) & ADDR_MASK] = image
     result.record_count = len(result.detections)
     return result

@@ -18,6 +18,9 @@ WORD_BITS = 32
 CFLAGS = ["-std=c99", "-Wall", "-Wextra", "-Werror", "-pedantic"]
 
 
+WORDS_AS_NUMBERS = {"four": 4, "six": 6, "eight": 8, "sixteen": 16}
+
+
 class SpecError(Exception):
     pass
 
@@ -239,6 +242,12 @@ def read_spec(path):
             spec[("const", "CM_TC_FRAC_BITS")] = int(fixed.group(2))
         if fixed and field == "TI":
             spec[("const", "IF_TI_FRAC_BITS")] = int(fixed.group(2))
+        if fixed and field == "RHO":
+            spec[("const", "RHO_FRAC_BITS")] = int(fixed.group(2))
+        if fixed and field == "TAU":
+            spec[("const", "TAU_FRAC_BITS")] = int(fixed.group(2))
+        if field == "FOLDS":
+            spec[("const", "MAX_FOLDS")] = upper_bound(text)[1]
     spec.title = "Config checks"
     for table in table_with(sections, "Config checks", "Bit"):
         for row in table:
@@ -288,6 +297,28 @@ def read_spec(path):
     words = [v[0] for k, v in spec.items() if k[0] == "record"]
     words += [v for k, v in spec.items() if k[0] == "recword"]
     spec[("const", "REC_WORDS")] = max(words) + 1
+
+    # Stagger record fields, apart from NPART and the CUT words that keep
+    # their places
+    spec.title = "Records in stagger mode"
+    for row in table_with(sections, "Records in stagger mode", "Word")[0]:
+        if row["Field"] == "NPART" or row["Field"].startswith("CUT"):
+            continue
+        lsb, width = bit_span(row["Bits"])
+        spec[("srecord", row["Field"])] = (int(row["Word"]), lsb, width)
+        if row["Field"] == "STATE":
+            listed = {name: int(value) for value, name in
+                      re.findall(r"(\d+) ([A-Z]+)", row["Content in stagger mode"])}
+    spec.title = "Resolve pass"
+    for table in table_with(sections, "Resolve pass", "State"):
+        for row in table:
+            spec[("code", "STATE", row["State"])] = int(row["#"])
+    states = {k[2]: v for k, v in spec.items() if k[:2] == ("code", "STATE")}
+    if states != listed:
+        raise SpecError("the STATE codes of the record and of the resolve pass differ")
+    spec.title = "Match tables"
+    match = search(sections, "Match tables", r"holds up to (\w+) detections a range")
+    spec[("const", "TABLE_SLOTS")] = WORDS_AS_NUMBERS[match.group(1)]
 
     # Sizes
     spec.title = "Parameters"
@@ -383,6 +414,8 @@ MODEL_STAGING = {
     "cmode": ("JOB_CMAP", "CMODE"), "cshift": ("JOB_CMAP", "CSHIFT"),
     "tc": ("JOB_CMAP_TC", "TC"), "imode": ("JOB_INTF", "IMODE"),
     "ti": ("JOB_INTF_TI", "TI"), "pc": ("JOB_INTF_PC", "PC"),
+    "smode": ("JOB_STAGGER", "SMODE"), "folds": ("JOB_STAGGER", "FOLDS"),
+    "tau": ("JOB_STAGGER", "TAU"),
 }
 MODEL_BLOCKS = {
     "cube_base": ("LOOK", "CUBE_LO", "CUBE_HI"), "dstride": ("LOOK", "DSTRIDE", None),
@@ -429,6 +462,15 @@ def read_model():
     for attribute in ("rec_base", "snap_base", "mask_base"):
         changed = sorted((a, v) for a, v in probe_writes(**{attribute: ONES}).items() if v)
         model[("field", "ADDR_HI", "ADDR")] = span_of(changed[1][1])
+    for index in range(am.MAX_LOOKS - 1):
+        values = [0] * (am.MAX_LOOKS - 1)
+        values[index] = ONES
+        changed = [(a, v) for a, v in probe_writes(rho=values).items() if v]
+        if len(changed) != 1:
+            raise SpecError("model ratio of look %d lands in %d registers"
+                            % (index + 1, len(changed)))
+        model[("reg", "JOB_RHO%d" % (index + 1))] = changed[0][0]
+        model[("field", "JOB_RHOn", "RHO")] = span_of(changed[0][1])
     channel_map = {}
     for channel in range(am.CHANNELS):
         changed = [(a, v) for a, v in probe_writes(chmask=1 << channel).items() if v]
@@ -453,6 +495,9 @@ def read_model():
     model[("field", "RESULT_STATUS", "OVF")] = span_of(am.RESULT_OVF)
     model[("field", "RESULT_STATUS", "BLANK")] = span_of(am.RESULT_BLANK)
     model[("field", "RESULT_STATUS", "NBLANK")] = (am.RESULT_NBLANK_LSB, None)
+    model[("field", "RESULT_STATUS", "TOVF")] = span_of(am.RESULT_TOVF)
+    for value, name in am.ST_NAMES.items():
+        model[("code", "STATE", name)] = value
     model[("field", "ERR_INFO", "SOURCE")] = (am.ERR_SOURCE_LSB, None)
     causes = 0
     for name, value in vars(am).items():
@@ -505,6 +550,10 @@ def read_model():
     model[("const", "IF_TI_FRAC_BITS")] = am.TEST_FRACTION
     model[("const", "MASK_ALIGN")] = am.MASK_ALIGN
     model[("const", "MASK_LOOK_BYTES")] = am.MASK_BYTES
+    model[("const", "RHO_FRAC_BITS")] = am.RHO_FRACTION
+    model[("const", "TAU_FRAC_BITS")] = (am.POSITION_FRACTION - am.TAU_ACCEPT_SHIFT)
+    model[("const", "MAX_FOLDS")] = am.MAX_FOLDS
+    model[("const", "TABLE_SLOTS")] = am.TABLE_SLOTS
 
     # A vertex half a bin off and a ratio of 10 dB give the fraction bits
     model[("const", "REC_OFFSET_FRAC")] = (2 * am.parabolic_offset(0, 1, 1)).bit_length() - 1
@@ -627,6 +676,101 @@ def record_checks(values, job, records):
     return failures, count
 
 
+def model_stagger_records():
+    """Stagger records of a three-look frame built from maps: resolved at
+    negative and positive folds with range steps of -1 and +1, one ambiguous
+    pair, one look-0 detection with no partner and one whose other looks are
+    blanked."""
+    looks, rows, length = 3, 256, 24
+    job = am.Job.from_dict(dict(
+        looks=looks, est="CA", range=length, doppler=rows, tr=2, gr=1, td=0, gd=0,
+        smode=1, folds=3, tau=40, rho=[17 << 12, 9 << 13], filter=1))
+    if am.config_errors(job):
+        raise SpecError("the stagger record job fails its config checks")
+    maps = np.full((looks, rows, length), 10, dtype=np.int64)
+    targets = [(200 - 3 * rows, 3, (-1, 0)), (150 + 2 * rows, 8, (1, 1)),
+               (30, 13, (0, -1)), (240, 17, None), (70, 20, (0, 0))]
+    for u, r, steps in targets:
+        maps[0, round(u % rows), r] = 1000
+        for look, step in enumerate(steps or (), start=1):
+            where = round(u * job.rho[look - 1] / 65536.0 % rows) % rows
+            maps[look, where, r + step] = 800
+    # a second look-1 cell one fold step (16 bins) from the first makes r = 13
+    # ambiguous once look 2 is blanked there
+    maps[1, round(30 * 17 / 16 + 16) % rows, 13] = 800
+    flags = np.zeros((looks, length), dtype=bool)
+    flags[2, 13] = True
+    flags[1:, 20] = True
+    decisions = am.decide(job, maps, [10 << 16] * am.TABLE_ENTRIES, flags=flags)
+    frame = am.stagger_frame(job, decisions)
+    records = []
+    for index, ((d, r), resolved) in enumerate(zip(frame.entries, frame.resolved)):
+        fields, image = am.stagger_record(job, decisions, d, r, resolved)
+        fields["index"] = index
+        records.append((fields, image))
+    return job, records
+
+
+def stagger_record_checks(values, job, records):
+    """Header decode of the stagger fields of each model record."""
+    failures, count, wrong = [], 0, {}
+    seen = set()
+    for fields, image in records:
+        words = [int.from_bytes(image[4 * k:4 * k + 4], "little")
+                 for k in range(values["ANM_REC_WORDS"])]
+        wanted = {"ANM_REC_NACC": fields["nacc"], "ANM_REC_MATCHED": fields["matched"],
+                  "ANM_REC_STATE": fields["state"], "ANM_REC_FOLD": fields["fold"] & 0xF,
+                  "ANM_REC_NPART": 1, "ANM_REC_RANGE": fields["r"],
+                  "ANM_REC_DOPPLER": fields["d"], "ANM_REC_MASK": fields["mask"]}
+        for look in range(1, am.MAX_LOOKS):
+            d, step = fields["match"].get(look, (0, 0))
+            wanted["ANM_REC_D%d" % look] = d
+            wanted["ANM_REC_S%d" % look] = step & 3
+        for stem, _, word in STAGGER_RECORD + RECORD:
+            if stem not in wanted:
+                continue
+            value = words[values[word]]
+            per_look = re.fullmatch(r"ANM_REC_([DS])(\d)", stem)
+            if per_look and stem + "_MASK" not in values:
+                kind = "D" if per_look.group(1) == "D" else "STEP"
+                look = int(per_look.group(2))
+                mask = values["ANM_REC_MATCH_%s_MASK(%d)" % (kind, look)]
+                shift = values["ANM_REC_MATCH_%s_SHIFT(%d)" % (kind, look)]
+                got = (value & mask) >> shift
+            elif stem + "_MASK" in values:
+                got = (value & values[stem + "_MASK"]) >> values[stem + "_SHIFT"]
+            else:
+                got = int(bool(value & values[stem]))
+            count += 1
+            if got != wanted[stem]:
+                wrong.setdefault(stem, []).append((fields["index"], got, wanted[stem]))
+        for look in range(am.MAX_LOOKS):
+            count += 1
+            if words[values["ANM_REC_W_CUT(%d)" % look]] != fields["cut"][look]:
+                failures.append("ANM_REC_W_CUT(%d) of stagger record %d does not hold the "
+                                "matched CUT word" % (look, fields["index"]))
+        seen.add(am.ST_NAMES[fields["state"]])
+        if fields["fold"] < 0:
+            seen.add("negative fold")
+        if any(step < 0 for _, step in fields["match"].values()):
+            seen.add("negative step")
+        if 2 in fields["match"] and fields["match"][2][0] >= 128:
+            seen.add("look 2 above bin 127")
+        if fields["state"] == am.ST_UNRESOLVED and fields["blank"]:
+            seen.add("blanked partners")
+    for stem, cases in wrong.items():
+        index, got, packed = cases[0]
+        failures.append("%s of %d of %d stagger records is wrong, record %d decodes to %s, "
+                        "the model packed %s" % (stem, len(cases), len(records), index,
+                                                 fmt(got), fmt(packed)))
+    wanted = {"RESOLVED", "AMBIGUOUS", "UNRESOLVED", "negative fold", "negative step",
+              "look 2 above bin 127", "blanked partners"}
+    if wanted - seen:
+        failures.append("the model stagger frame gives no record with %s"
+                        % ", ".join(sorted(wanted - seen)))
+    return failures, count
+
+
 # Reading the RTL defines
 
 def read_defs(path):
@@ -688,10 +832,13 @@ FIELDS = [
     ("ANM_RESULT_BLANK", "RESULT_STATUS", "BLANK"),
     ("ANM_RESULT_NBLANK", "RESULT_STATUS", "NBLANK"),
     ("ANM_JIF_MODE", "JOB_INTF", "IMODE"), ("ANM_JIF_TI", "JOB_INTF_TI", "TI"),
+    ("ANM_RESULT_TOVF", "RESULT_STATUS", "TOVF"),
+    ("ANM_JST_MODE", "JOB_STAGGER", "SMODE"), ("ANM_JST_FOLDS", "JOB_STAGGER", "FOLDS"),
+    ("ANM_JST_TAU", "JOB_STAGGER", "TAU"), ("ANM_JRHO_RHO", "JOB_RHOn", "RHO"),
 ]
 CFG_CAUSES = ["LOOKS", "RANGE", "DOPPLER", "WINDOW", "RSPAN", "DSPAN", "EST", "FUSE",
               "OSK", "CAP", "ALIGN", "STRIDE", "CMODE", "CSHIFT", "CALIGN", "IMODE",
-              "ICROSS", "IEST", "IALIGN"]
+              "ICROSS", "IEST", "IALIGN", "SLOOKS", "SPOOL", "SALIAS"]
 RECORD = [
     ("ANM_REC_RANGE", "RANGE", "ANM_REC_W_POS"), ("ANM_REC_DOPPLER", "DOPPLER", "ANM_REC_W_POS"),
     ("ANM_REC_SNR", "SNR", "ANM_REC_W_INFO"), ("ANM_REC_MASK", "MASK", "ANM_REC_W_INFO"),
@@ -702,6 +849,18 @@ RECORD = [
     ("ANM_REC_ROFF", "ROFF", "ANM_REC_W_OFFSET"), ("ANM_REC_DOFF", "DOFF", "ANM_REC_W_OFFSET"),
     ("ANM_REC_BLANK", "BLANK", "ANM_REC_W_POS"),
 ]
+STAGGER_RECORD = [
+    ("ANM_REC_NACC", "NACC", "ANM_REC_W_POS"), ("ANM_REC_MATCHED", "MATCHED", "ANM_REC_W_POS"),
+    ("ANM_REC_STATE", "STATE", "ANM_REC_W_INFO"), ("ANM_REC_FOLD", "FOLD", "ANM_REC_W_INFO"),
+    ("ANM_REC_D1", "D1", "ANM_REC_W_MATCH"), ("ANM_REC_S1", "S1", "ANM_REC_W_MATCH"),
+    ("ANM_REC_D2", "D2", "ANM_REC_W_MATCH"), ("ANM_REC_S2", "S2", "ANM_REC_W_MATCH"),
+    ("ANM_REC_D3", "D3", "ANM_REC_W_MATCH"), ("ANM_REC_S3", "S3", "ANM_REC_W_MATCH"),
+]
+# Per-look match fields as function-like names of the look 1 to 3
+MATCH_FUNCTIONS = {"ANM_REC_MATCH_D_SHIFT": ("D", "recshift"),
+                   "ANM_REC_MATCH_D_MASK": ("D", "recmask"),
+                   "ANM_REC_MATCH_STEP_SHIFT": ("S", "recshift"),
+                   "ANM_REC_MATCH_STEP_MASK": ("S", "recmask")}
 RECORD_WORDS = {"ANM_REC_W_POS": "RANGE", "ANM_REC_W_INFO": "SNR",
                 "ANM_REC_W_OFFSET": "ROFF", "ANM_REC_W_FP_LO": "FP_LO"}
 CONSTANTS = {
@@ -724,13 +883,16 @@ CONSTANTS = {
     "ANM_SNR_MAX": "SNR_MAX", "ANM_SNR_MIN": "SNR_MIN",
     "ANM_IF_TI_FRAC_BITS": "IF_TI_FRAC_BITS", "ANM_MASK_ALIGN": "MASK_ALIGN",
     "ANM_MASK_LOOK_BYTES": "MASK_LOOK_BYTES",
+    "ANM_REG_JOB_RHO_COUNT": "JOB_RHO_COUNT", "ANM_RHO_FRAC_BITS": "RHO_FRAC_BITS",
+    "ANM_TAU_FRAC_BITS": "TAU_FRAC_BITS", "ANM_MAX_FOLDS": "MAX_FOLDS",
+    "ANM_TABLE_SLOTS": "TABLE_SLOTS",
 }
 BLOCK_NAMES = {"LOOK": {"CUBE_LO": "CUBE_LO", "CUBE_HI": "CUBE_HI", "DSTRIDE": "DSTRIDE",
                         "RSTRIDE": "RSTRIDE", "MAP_LO": "MAP_LO", "MAP_HI": "MAP_HI",
                         "NFLOOR": "NFLOOR"},
                "CMAP": {"IN_LO": "CIN_LO", "IN_HI": "CIN_HI", "OUT_LO": "COUT_LO",
                         "OUT_HI": "COUT_HI"}}
-CODES = {"ANM_EST_": "EST", "ANM_RES_": "RESULT", "ANM_RESP_": "RESP"}
+CODES = {"ANM_EST_": "EST", "ANM_RES_": "RESULT", "ANM_RESP_": "RESP", "ANM_ST_": "STATE"}
 CMODES = {"OFF", "INIT", "LEARN", "DETECT", "ALONE"}
 IMODES = {"OFF", "ABSOLUTE", "CROSS"}
 SOURCES = {"CUBE": "cube or map read-back read", "SNAP": "snapshot read",
@@ -774,6 +936,14 @@ def map_header(objects):
             mapping[stem] = (key, "recbit")
     for name, field in RECORD_WORDS.items():
         mapping[name] = (("record", field), "word")
+    for stem, field, word in STAGGER_RECORD:
+        key = ("srecord", field)
+        if stem + "_SHIFT" in objects or stem + "_MASK" in objects:
+            mapping[stem + "_SHIFT"] = (key, "recshift")
+            mapping[stem + "_MASK"] = (key, "recmask")
+        else:
+            mapping[stem] = (key, "recbit")
+    mapping["ANM_REC_W_MATCH"] = (("srecord", "D1"), "word")
     mapping["ANM_REC_W_CUT0"] = (("recword", "CUT0"), "value")
     for name, const in CONSTANTS.items():
         mapping[name] = (("const", const), "value")
@@ -873,7 +1043,7 @@ def from_defs(defs, key, stem, form):
         return (0, value)
     if key[0] == "field":
         return value if shape == "span" else (value, 1)
-    if key[0] == "record":
+    if key[0] in ("record", "srecord"):
         lsb, width = value if shape == "span" else (value, 1)
         return (lsb // WORD_BITS, lsb % WORD_BITS, width)
     if key[0] in ("reg", "blockreg", "const", "code") and shape == "value":
@@ -932,6 +1102,13 @@ def check(args):
         probes.append(("ANM_MASK_LOOK_OFFSET(%d)" % look, "ANM_MASK_LOOK_OFFSET(%d)" % look))
         probes.append(("ANM_MASK_BYTE(%d)" % r, "ANM_MASK_BYTE(%d)" % r))
         probes.append(("ANM_MASK_BIT(%d)" % r, "ANM_MASK_BIT(%d)" % r))
+    if "ANM_REG_JOB_RHO" in functions:
+        for look in range(1, 4):
+            probes.append(("ANM_REG_JOB_RHO(%d)" % look, "ANM_REG_JOB_RHO(%d)" % look))
+    for name in MATCH_FUNCTIONS:
+        if name in functions:
+            for look in range(1, am.MAX_LOOKS):
+                probes.append(("%s(%d)" % (name, look), "%s(%d)" % (name, look)))
     pairs = sorted(n[:-6] for n in objects if n.endswith("_SHIFT") and n[:-6] + "_MASK" in objects)
     for stem in pairs:
         probes.append(("GET:" + stem, "ANM_FIELD_GET(0xFFFFFFFFu, %s)" % stem))
@@ -969,8 +1146,8 @@ def check(args):
             compare(name, values[name], expected(form, defined), "rtl/anm_defs.vh", stem)
 
     # Record fields sit in the word their group names
-    for stem, field, word in RECORD:
-        key = ("record", field)
+    for stem, field, word in RECORD + STAGGER_RECORD:
+        key = ("srecord" if (stem, field, word) in STAGGER_RECORD else "record", field)
         if key in spec and word in values:
             compare("%s word (%s)" % (stem, word), values[word], spec[key][0],
                     "the specification", describe(key, spec.section))
@@ -979,7 +1156,8 @@ def check(args):
     known = {"ANM_FIELD_GET", "ANM_FIELD_PREP", "ANM_REG_CHMASK", "ANM_REG_LOOK",
              "ANM_REG_CMAP", "ANM_REC_W_CUT", "ANM_CHMASK_WORD", "ANM_CHMASK_BIT",
              "ANM_MAP_ROW_OFFSET", "ANM_RECORD_OFFSET", "ANM_SNAPSHOT_OFFSET",
-             "ANM_CM_WORD_OFFSET", "ANM_MASK_LOOK_OFFSET", "ANM_MASK_BYTE", "ANM_MASK_BIT"}
+             "ANM_CM_WORD_OFFSET", "ANM_MASK_LOOK_OFFSET", "ANM_MASK_BYTE", "ANM_MASK_BIT",
+             "ANM_REG_JOB_RHO"} | set(MATCH_FUNCTIONS)
     for name in functions:
         if name not in known:
             failures.append("%s(): no specification item to check it against" % name)
@@ -1000,6 +1178,21 @@ def check(args):
                 checked.add(key)
                 against("ANM_REG_%s(%d,%s)" % (kind, look, short), spec[key],
                         model[key], describe(key, spec.section))
+    if "ANM_REG_JOB_RHO" in functions:
+        for look in range(1, spec[("const", "JOB_RHO_COUNT")] + 1):
+            key = ("reg", "JOB_RHO%d" % look)
+            checked.add(key)
+            against("ANM_REG_JOB_RHO(%d)" % look, spec[key], model[key],
+                    describe(key, spec.section))
+    for name, (field, form) in MATCH_FUNCTIONS.items():
+        if name not in functions:
+            continue
+        for look in range(1, am.MAX_LOOKS):
+            key = ("srecord", "%s%d" % (field, look))
+            checked.add(key)
+            label = "%s(%d)" % (name, look)
+            compare(label, values[label], expected(form, spec[key]), "the specification",
+                    describe(key, spec.section))
     for look in range(spec[("const", "MAX_LOOKS")]):
         key = ("recword", "CUT%d" % look)
         checked.add(key)
@@ -1061,10 +1254,16 @@ def check(args):
         found, decoded = ["cannot decode a record without %s" % error], 0
     failures += found
     comparisons += decoded
+    try:
+        found, decoded = stagger_record_checks(values, *model_stagger_records())
+    except KeyError as error:
+        found, decoded = ["cannot decode a stagger record without %s" % error], 0
+    failures += found
+    comparisons += decoded
 
     # Everything the specification names must be in the header
     for key in sorted(spec, key=str):
-        if key[0] not in ("reg", "blockreg", "field", "record", "recword", "code"):
+        if key[0] not in ("reg", "blockreg", "field", "record", "srecord", "recword", "code"):
             continue
         if key in checked:
             continue
@@ -1102,6 +1301,8 @@ def describe(key, sections):
         text = "field %s.%s" % (key[1], key[2])
     elif key[0] == "record":
         text = "record field %s" % key[1]
+    elif key[0] == "srecord":
+        text = "stagger record field %s" % key[1]
     elif key[0] == "recword":
         text = "record word %s" % key[1]
     elif key[0] == "code":

@@ -4,14 +4,22 @@ MODEL_DIR := dv/model
 MODEL_CASES := $(sort $(wildcard dv/tests/cases/*.json))
 MODEL_CASE_DIR ?= $(BUILD_DIR)/cases
 
-MODEL_TESTS += model-test targets
+# The stagger resolution figure runs as its own test, so that a miss of it
+# can stand in the known issues without hiding the other figures
+MODEL_TESTS += model-test targets-spatial targets-stagger
 
-.PHONY: model-test targets model-cases
+.PHONY: model-test targets targets-spatial targets-stagger model-cases
 model-test:
 	$(PYTHON) -m pytest -q $(MODEL_DIR)/test_model.py
 
 targets:
 	$(PYTHON) $(MODEL_DIR)/targets.py
+
+targets-spatial:
+	$(PYTHON) $(MODEL_DIR)/targets.py --part spatial
+
+targets-stagger:
+	$(PYTHON) $(MODEL_DIR)/targets.py --part stagger
 
 # Every case file must produce its three files (the top-level runs also do this)
 model-cases:

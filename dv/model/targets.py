@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Detection targets measured on the reference model's integer decision path."""
 
+import argparse
 import math
 import os
 import sys
@@ -31,6 +32,15 @@ CROSS_TR = 4
 CROSS_TD = 4
 CROSS_K = 12
 CROSS_ROWS = 250
+STAGGER_DOPPLER = 256
+STAGGER_RANGE = 512
+STAGGER_RHO = 17 << 12
+STAGGER_FOLDS = 7
+STAGGER_TAU = 40
+STAGGER_SNR_DB = 20.0
+STAGGER_SPACING = 20
+STAGGER_TARGETS = 10_000
+STAGGER_LIMIT = 0.99
 
 
 def map_words(rng, shape, mean):
@@ -162,7 +172,91 @@ def clutter_map_rates(rng, shift, tc):
     return alarms / (cells * CLUTTER_FRAMES), cells * CLUTTER_FRAMES, detection
 
 
+def stagger_frame_maps(rng, job, targets):
+    """Two look maps of complex Gaussian noise with point targets added.
+
+    A target at unwrapped look-0 position u sits at u mod D in look 0 and at
+    u*rho mod D in look 1. Its power is split linearly over the two nearest bins
+    and each share is added to the noise with a random phase.
+    """
+    shape = (job.looks, job.doppler, job.range)
+    scale = math.sqrt(NOISE_MEAN / 2.0)
+    field = rng.normal(0.0, scale, shape) + 1j * rng.normal(0.0, scale, shape)
+    power = NOISE_MEAN * 10.0 ** (STAGGER_SNR_DB / 10.0)
+    rho = job.rho[0] / 65536.0
+    for u, r in targets:
+        for look, where in ((0, u % job.doppler), (1, u * rho % job.doppler)):
+            low = math.floor(where)
+            share = where - low
+            for d, weight in ((low, 1.0 - share), (low + 1, share)):
+                phase = np.exp(2j * math.pi * rng.random())
+                field[look, d % job.doppler, r] += math.sqrt(power * weight) * phase
+    cells = np.abs(field) ** 2
+    return am.round_half_even_shift(np.floor(cells * (1 << FRACTION_BITS)).astype(np.int64),
+                                    FRACTION_BITS)
+
+
+def stagger_resolution(rng, count):
+    """Targets at uniform random folds -M to M and uniform positions within the
+    fold, one a range column at a time, separated beyond the range window. A target
+    counts when both looks detect it at one of its two bins, and it is right when
+    its look-0 record is RESOLVED at the fold that puts d0 + m*D within a bin of
+    u."""
+    job = am.Job(looks=2, est=am.EST_CA, range=STAGGER_RANGE, doppler=STAGGER_DOPPLER,
+                 tr=8, gr=1, td=0, gd=0, smode=1, folds=STAGGER_FOLDS, tau=STAGGER_TAU,
+                 rho=[STAGGER_RHO, 0, 0], filter=1, cap=am.MAX_CAP)
+    if am.config_errors(job):
+        raise SystemExit("the stagger job is not one the block could run")
+    table = table_for(job, DESIGN_PFA)
+    columns = list(range(STAGGER_SPACING // 2, STAGGER_RANGE, STAGGER_SPACING))
+    rho = STAGGER_RHO / 65536.0
+    tally = dict(targets=0, both=0, right=0, wrong=0, ambiguous=0, unresolved=0,
+                 entries=0, states=[0, 0, 0], alarms=0, cells=0)
+    while tally["targets"] < count:
+        folds = rng.integers(-STAGGER_FOLDS, STAGGER_FOLDS + 1, len(columns))
+        unwrapped = folds * STAGGER_DOPPLER + rng.random(len(columns)) * STAGGER_DOPPLER
+        targets = list(zip(unwrapped.tolist(), columns))
+        maps = stagger_frame_maps(rng, job, targets)
+        decisions = am.decide(job, maps, table)
+        frame = am.stagger_frame(job, decisions)
+        tally["entries"] += len(frame.entries)
+        for resolved in frame.resolved:
+            tally["states"][resolved["state"]] += 1
+        listed = {cell: index for index, cell in enumerate(frame.entries)}
+        own = np.zeros(frame.peaks[1].shape, dtype=bool)
+        for u, r in targets:
+            low = math.floor(u * rho % STAGGER_DOPPLER)
+            own[[low % STAGGER_DOPPLER, (low + 1) % STAGGER_DOPPLER], r] = True
+        tally["alarms"] += int((frame.peaks[1] & ~own).sum())
+        tally["cells"] += own.size
+        for u, r in targets:
+            tally["targets"] += 1
+            bins = []
+            for look, where in ((0, u % STAGGER_DOPPLER), (1, u * rho % STAGGER_DOPPLER)):
+                low = math.floor(where)
+                hits = [d % STAGGER_DOPPLER for d in (low, low + 1)
+                        if frame.peaks[look][d % STAGGER_DOPPLER, r]]
+                bins.append(hits)
+            if not (bins[0] and bins[1]):
+                continue
+            tally["both"] += 1
+            d0 = bins[0][0]
+            resolved = frame.resolved[listed[(d0, r)]]
+            right = round((u - d0) / STAGGER_DOPPLER)
+            if resolved["state"] == am.ST_RESOLVED:
+                tally["right" if resolved["fold"] == right else "wrong"] += 1
+            elif resolved["state"] == am.ST_AMBIGUOUS:
+                tally["ambiguous"] += 1
+            else:
+                tally["unresolved"] += 1
+    return tally
+
+
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--part", choices=("all", "spatial", "stagger"), default="all",
+                        help="spatial: false-alarm and detection rates; stagger: fold resolution")
+    args = parser.parse_args()
     start = time.time()
     rng = np.random.default_rng(20240)
     passed = failed = 0
@@ -175,55 +269,75 @@ def main():
         else:
             failed += 1
 
-    rates, cells = false_alarm_rates(rng)
-    for name, rate in rates.items():
-        error = rate / DESIGN_PFA - 1.0
-        verdict(abs(error) <= PFA_TOLERANCE,
-                "pfa %-2s N=16 %d cells: %.4e (design %.0e, %+.1f%%, limit 10%%)"
-                % (name, cells, rate, DESIGN_PFA, 100 * error))
+    if args.part != "stagger":
+        rates, cells = false_alarm_rates(rng)
+        for name, rate in rates.items():
+            error = rate / DESIGN_PFA - 1.0
+            verdict(abs(error) <= PFA_TOLERANCE,
+                    "pfa %-2s N=16 %d cells: %.4e (design %.0e, %+.1f%%, limit 10%%)"
+                    % (name, cells, rate, DESIGN_PFA, 100 * error))
 
-    # Own generator, so the figures above and below keep their draws
-    cross_start = time.time()
-    rate, expected, interior, cells = os2d_false_alarm_rate(np.random.default_rng(20241))
-    error = rate / expected - 1.0
-    verdict(abs(error) <= PFA_TOLERANCE,
-            "pfa OS2D N=16 K=12 %d cells: %.4e (OS product %.4e, interior %.4e, "
-            "%+.1f%%, limit 10%%; design %.0e, %+.1f%%)"
-            % (cells, rate, expected, interior, 100 * error, DESIGN_PFA,
-               100 * (rate / DESIGN_PFA - 1.0)))
-    print("OS2D: %.1f s" % (time.time() - cross_start))
-
-    for snr_db in SNR_DB:
-        measured, expected = detection_probability(rng, snr_db, 1, 1, DESIGN_PFA)
-        verdict(abs(measured - expected) <= PD_TOLERANCE,
-                "pd CA N=16 SNR %4.1f dB: %.4f (closed form %.4f, limit 0.02)"
-                % (snr_db, measured, expected))
-
-    look_pfa = math.sqrt(DESIGN_PFA)
-    for snr_db in SNR_DB:
-        measured, expected = detection_probability(rng, snr_db, 2, 2, look_pfa)
-        verdict(abs(measured - expected) <= PD_TOLERANCE,
-                "pd AND two looks N=16 SNR %4.1f dB: %.4f (product form %.4f, limit 0.02)"
-                % (snr_db, measured, expected))
-
-    for shift in CLUTTER_SHIFTS:
-        clutter_start = time.time()
-        tc = thresholds.clutter_entry(DESIGN_PFA, shift)
-        multiplier = tc / 65536.0
-        rate, cell_frames, detection = clutter_map_rates(rng, shift, tc)
-        expected = thresholds.pfa_clutter_map(multiplier, shift)
+        # Own generator, so the figures above and below keep their draws
+        cross_start = time.time()
+        rate, expected, interior, cells = os2d_false_alarm_rate(np.random.default_rng(20241))
         error = rate / expected - 1.0
         verdict(abs(error) <= PFA_TOLERANCE,
-                "pfa clutter map s=%d Tc %06X %d cell-frames: %.4e "
-                "(product %.4e, %+.1f%%, limit 10%%)"
-                % (shift, tc, cell_frames, rate, expected, 100 * error))
-        for snr_db, measured in zip(SNR_DB, detection):
-            snr = 10.0 ** (snr_db / 10.0)
-            expected = thresholds.pfa_clutter_map(multiplier / (1.0 + snr), shift)
+                "pfa OS2D N=16 K=12 %d cells: %.4e (OS product %.4e, interior %.4e, "
+                "%+.1f%%, limit 10%%; design %.0e, %+.1f%%)"
+                % (cells, rate, expected, interior, 100 * error, DESIGN_PFA,
+                   100 * (rate / DESIGN_PFA - 1.0)))
+        print("OS2D: %.1f s" % (time.time() - cross_start))
+
+        for snr_db in SNR_DB:
+            measured, expected = detection_probability(rng, snr_db, 1, 1, DESIGN_PFA)
             verdict(abs(measured - expected) <= PD_TOLERANCE,
-                    "pd clutter map s=%d SNR %4.1f dB: %.4f (product %.4f, limit 0.02)"
-                    % (shift, snr_db, measured, expected))
-        print("clutter map s=%d: %.1f s" % (shift, time.time() - clutter_start))
+                    "pd CA N=16 SNR %4.1f dB: %.4f (closed form %.4f, limit 0.02)"
+                    % (snr_db, measured, expected))
+
+        look_pfa = math.sqrt(DESIGN_PFA)
+        for snr_db in SNR_DB:
+            measured, expected = detection_probability(rng, snr_db, 2, 2, look_pfa)
+            verdict(abs(measured - expected) <= PD_TOLERANCE,
+                    "pd AND two looks N=16 SNR %4.1f dB: %.4f (product form %.4f, limit 0.02)"
+                    % (snr_db, measured, expected))
+
+        for shift in CLUTTER_SHIFTS:
+            clutter_start = time.time()
+            tc = thresholds.clutter_entry(DESIGN_PFA, shift)
+            multiplier = tc / 65536.0
+            rate, cell_frames, detection = clutter_map_rates(rng, shift, tc)
+            expected = thresholds.pfa_clutter_map(multiplier, shift)
+            error = rate / expected - 1.0
+            verdict(abs(error) <= PFA_TOLERANCE,
+                    "pfa clutter map s=%d Tc %06X %d cell-frames: %.4e "
+                    "(product %.4e, %+.1f%%, limit 10%%)"
+                    % (shift, tc, cell_frames, rate, expected, 100 * error))
+            for snr_db, measured in zip(SNR_DB, detection):
+                snr = 10.0 ** (snr_db / 10.0)
+                expected = thresholds.pfa_clutter_map(multiplier / (1.0 + snr), shift)
+                verdict(abs(measured - expected) <= PD_TOLERANCE,
+                        "pd clutter map s=%d SNR %4.1f dB: %.4f (product %.4f, limit 0.02)"
+                        % (shift, snr_db, measured, expected))
+            print("clutter map s=%d: %.1f s" % (shift, time.time() - clutter_start))
+
+    if args.part != "spatial":
+        stagger_start = time.time()
+        tally = stagger_resolution(np.random.default_rng(20242), STAGGER_TARGETS)
+        fraction = tally["right"] / max(tally["both"], 1)
+        verdict(fraction >= STAGGER_LIMIT,
+                "stagger rho 17/16 D=256 M=7 tau 1.25 SNR %.0f dB: %.4f of %d targets "
+                "found in both looks resolved at the right fold (limit %.2f); "
+                "%d wrong, %d ambiguous, %d unresolved, %d of %d targets found in both"
+                % (STAGGER_SNR_DB, fraction, tally["both"], STAGGER_LIMIT, tally["wrong"],
+                   tally["ambiguous"], tally["unresolved"], tally["both"], tally["targets"]))
+        # A wrong fold is accepted when a look-1 false alarm lies within tau of its
+        # prediction, about 2*tau bins at each of three ranges for each of 2M folds
+        rate = tally["alarms"] / tally["cells"]
+        exposed = 2 * STAGGER_FOLDS * 3 * 2 * STAGGER_TAU / 32.0
+        print("stagger: look-1 false alarm rate %.3e, expected ambiguous share %.4f; "
+              "%d look-0 entries, %d unresolved, %d resolved, %d ambiguous, %.1f s"
+              % (rate, 1.0 - (1.0 - rate) ** exposed, tally["entries"], tally["states"][0],
+                 tally["states"][1], tally["states"][2], time.time() - stagger_start))
 
     print("elapsed %.1f s" % (time.time() - start))
     print("%d passed, %d failed" % (passed, failed))

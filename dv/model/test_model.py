@@ -845,7 +845,7 @@ def test_clutter_registers():
     assert [writes[0x210 + 4 * k] for k in range(4)] == [0x20, 0, 0, 0]
     assert [writes[0x230 + 4 * k] for k in range(4)] == [0, 0, 0x40, 0]
     assert all(a in writes for a in range(0x200, 0x240, 4))
-    assert am.ID_VALUE == 0x414E4D04
+    assert am.ID_VALUE == 0x414E4D05
 
 
 def test_clutter_runs():
@@ -1532,3 +1532,565 @@ def test_blanked_tables_cover_every_count():
     blanked = th.pooled_entries(job_with(est="CA", range=64, tr=4, gr=1, td=1, looks=2,
                                          pooled=1, imode=1), 1e-3)
     assert all(blanked[n] == entry for n, entry in th.pooled_entries(pooled, 1e-3).items())
+
+
+# Stagger mode
+
+from fractions import Fraction  # noqa: E402
+
+RHO_17_16 = 17 << 12
+RHO_9_8 = 9 << 13
+UNIT_BIN = 1 << 16
+
+
+def stagger_job(**extra):
+    fields = dict(looks=2, est=am.EST_CA, range=32, doppler=256, tr=4, gr=1, td=0, gd=0,
+                  smode=1, folds=7, tau=40, rho=[RHO_17_16], filter=1, cap=am.MAX_CAP)
+    fields.update(extra)
+    return job_with(**fields)
+
+
+def stagger_maps(job, floor=10):
+    return np.full((job.looks, job.doppler, job.range), floor, dtype=np.int64)
+
+
+def run_frame(job, maps, flags=None, entry=10):
+    table = [entry << 16] * am.TABLE_ENTRIES
+    decisions = am.decide(job, maps, table, flags=flags)
+    return am.stagger_frame(job, decisions), decisions
+
+
+def record_words(image):
+    return [int.from_bytes(image[4 * k:4 * k + 4], "little") for k in range(8)]
+
+
+def test_stagger_registers():
+    job = job_with(smode=1, folds=5, tau=0xA7, rho=[RHO_17_16, "0x3FFFF", 1.125])
+    writes = dict(job.register_writes())
+    assert writes[0x16C] == 1 | 5 << 8 | 0xA7 << 16
+    assert [writes[a] for a in (0x170, 0x174, 0x178)] == [69632, 0x3FFFF, 73728]
+    # floats round to the nearest 2^-16, halves upwards; a short list is padded
+    assert job_with(rho=[1.0 + 0.5 / 65536]).rho == [65537, 0, 0]
+    assert job_with(rho=[1.0 + 0.49 / 65536]).rho == [65536, 0, 0]
+    # fields are cut to their widths
+    wide = dict(job_with(smode=3, folds=9, tau=0x1FF, rho=[1 << 18]).register_writes())
+    assert wide[0x16C] == 1 | 1 << 8 | 0xFF << 16 and wide[0x170] == 0
+    assert dict(am.Job().register_writes())[0x16C] == 0
+
+
+def test_fold_constants_of_the_example():
+    job = stagger_job()
+    constants = am.fold_constants(job, 1)
+    assert am.fold_constants(job, 1)[1] == 16 * UNIT_BIN
+    assert [constants[m] // UNIT_BIN for m in range(8)] == [16 * m for m in range(8)]
+    assert [constants[-m] // UNIT_BIN for m in range(1, 8)] == [256 - 16 * m for m in range(1, 8)]
+    assert constants[14] == 224 * UNIT_BIN
+    # D*rho mod Q keeps only the fraction: rho = 2 + 1/16 gives the same steps
+    assert am.fold_constants(stagger_job(rho=[RHO_17_16 + 2 * UNIT_BIN]), 1) == constants
+    # the ratio is an 18-bit field
+    assert am.fold_constants(stagger_job(rho=[RHO_17_16 + (1 << 18)]), 1) == constants
+
+
+def test_alias_check_at_nine_eighths():
+    # S_1 = 32 bins and K_1(8) = 0: M = 4 fails at any tau, M = 3 passes at any tau
+    for tau in (0, 1, 255):
+        assert am.config_errors(stagger_job(rho=[RHO_9_8], folds=3, tau=tau)) == 0
+        failing = stagger_job(rho=[RHO_9_8], folds=4, tau=tau)
+        assert am.config_errors(failing) == 1 << am.CFGERR_SALIAS
+        assert am.alias_step(failing) == 8
+    # the same job outside stagger mode is not checked
+    assert am.config_errors(stagger_job(rho=[RHO_9_8], folds=7, smode=0, fuse_k=1)) == 0
+
+
+def test_alias_check_at_the_tolerance():
+    # rho = 1 + 1/256 and D = 256: K_1(1) is one bin, so 2*tau must stay below it
+    rho = UNIT_BIN + 256
+    assert am.config_errors(stagger_job(rho=[rho], folds=1, tau=15)) == 0
+    assert am.config_errors(stagger_job(rho=[rho], folds=1, tau=16)) == 1 << am.CFGERR_SALIAS
+    assert am.config_errors(stagger_job(rho=[rho], folds=0, tau=255)) == 0
+    # with a third look that keeps the hypotheses apart the job passes
+    three = stagger_job(looks=3, rho=[rho, RHO_17_16], folds=1, tau=16)
+    assert am.config_errors(three) == 0
+    three = stagger_job(looks=3, rho=[rho, rho], folds=1, tau=16)
+    assert am.config_errors(three) == 1 << am.CFGERR_SALIAS
+    # a modular wrap: rho = 1 + 255/256 puts K_1(1) one bin below zero
+    assert am.alias_step(stagger_job(rho=[2 * UNIT_BIN - 256], folds=1, tau=16)) == 1
+    assert am.alias_step(stagger_job(rho=[2 * UNIT_BIN - 256], folds=1, tau=15)) is None
+    # the step can alias at h = 2M without aliasing at h = M
+    half = stagger_job(rho=[UNIT_BIN + (1 << 15)], folds=1, tau=0)
+    assert am.alias_step(half) == 2
+
+
+@pytest.mark.parametrize("fields, bits", [
+    (dict(looks=1, folds=0), 1 << 19),
+    (dict(pooled=1), 1 << 20),
+    (dict(pooled=1, looks=1, folds=0), 1 << 19 | 1 << 20),
+    (dict(fuse_k=0), 0),
+    (dict(fuse_k=7), 0),
+    (dict(smode=0, fuse_k=0), 1 << 7),
+    (dict(smode=0, pooled=1, looks=1, folds=7, rho=[RHO_9_8]), 0),
+])
+def test_stagger_config_errors(fields, bits):
+    assert am.config_errors(stagger_job(**fields)) == bits
+
+
+def test_stagger_config_bit_names():
+    assert (am.CFGERR_SLOOKS, am.CFGERR_SPOOL, am.CFGERR_SALIAS) == (19, 20, 21)
+    assert am.RESULT_TOVF == 1 << 10
+    assert am.ID_VALUE == 0x414E4D05
+
+
+def test_hypothesis_order():
+    assert am.hypothesis_order(0) == [0]
+    assert am.hypothesis_order(3) == [0, 1, -1, 2, -2, 3, -3]
+
+
+def test_specification_example_resolves():
+    # u = 562.3: d0 = 50 (m = 2), look 1 at round(562.3*17/16 mod 256) = 85
+    job = stagger_job()
+    assert round(562.3 * 17 / 16 % 256) == 85 and int(562.3) - 2 * 256 == 50
+    maps = stagger_maps(job)
+    maps[0, 50, 12] = 1000
+    maps[1, 85, 12] = 900
+    frame, decisions = run_frame(job, maps)
+    assert frame.entries == [(50, 12)] and frame.tables[1] == {12: [85]}
+    resolved = frame.resolved[0]
+    assert resolved["state"] == am.ST_RESOLVED and resolved["fold"] == 2
+    assert resolved["nacc"] == 1 and resolved["matched"] == {1: (85, 0)}
+    assert resolved["errors"] == {1: UNIT_BIN // 8}
+    fields, image = am.stagger_record(job, decisions, 50, 12, resolved)
+    words = record_words(image)
+    assert words[0] == 12 | 1 << 10 | 50 << 16 | 1 << 25
+    # SNR 20 dB from look 0 alone: 1000 over a mean of 10, NPART 1, MASK look 0
+    assert words[1] == 5120 | 1 << 16 | 1 << 20 | 1 << 26 | 2 << 28
+    assert words[2] == 0 and words[3] == 85 and words[4:] == [1000, 900, 0, 0]
+    assert fields["snap_cells"] == [(50, 12), (85, 12)]
+
+
+def test_finding_20_ghost_folds_are_ambiguous():
+    # rho = 17/16, tau = 1: targets at u = 50.4 and 65 at one range. Look 1 sees
+    # them at 53.55 and 69.06, bins 54 and 69.
+    job = stagger_job(tau=32)
+    maps = stagger_maps(job)
+    maps[0, 50, 9] = maps[0, 65, 9] = 1000
+    maps[1, 54, 9] = maps[1, 69, 9] = 1000
+    frame, _ = run_frame(job, maps)
+    first, second = frame.resolved
+    # A: m = 0 misses by 0.875 on its own bin, m = 1 by 0.125 on B's
+    assert first["accepted"] == [0, 1] and first["state"] == am.ST_AMBIGUOUS
+    assert first["nacc"] == 2 and first["fold"] == 1 and first["matched"] == {1: (69, 0)}
+    # B: m = 0 by 0.0625 on its own bin, m = -1 by 0.9375 on A's
+    assert second["accepted"] == [0, -1] and second["state"] == am.ST_AMBIGUOUS
+    assert second["fold"] == 0 and second["matched"] == {1: (69, 0)}
+    # With tau = 0.75 each target keeps only its own hypothesis, and A is wrong
+    # only in the way the spec allows: it is unresolved
+    narrow = stagger_job(tau=24)
+    frame, _ = run_frame(narrow, maps)
+    assert [(e["state"], e["fold"]) for e in frame.resolved] == [
+        (am.ST_RESOLVED, 1), (am.ST_RESOLVED, 0)]
+
+
+def test_cap_keeps_the_first_in_scan_order():
+    # finding 22: (10, 30) comes before (200, 5) in scan order
+    job = stagger_job(cap=1)
+    maps = stagger_maps(job)
+    maps[0, 200, 5] = 1000
+    maps[0, 10, 30] = 1000
+    frame, _ = run_frame(job, maps)
+    assert frame.entries == [(10, 30)] and frame.overflow == 1
+    frame, _ = run_frame(stagger_job(cap=2), maps)
+    assert frame.entries == [(10, 30), (200, 5)] and frame.overflow == 0
+
+
+def test_ninth_detection_at_a_range_overflows_the_table():
+    job = stagger_job(tau=40)
+    maps = stagger_maps(job)
+    rows = [0, 30, 60, 90, 120, 150, 180, 210, 240]
+    for d in rows:
+        maps[1, d, 7] = 1000
+    maps[1, 100, 8] = 1000
+    # look-0 target whose partner is the ninth, at (240, 7): u = 225.88 at m = 0
+    maps[0, 226, 7] = 1000
+    frame, _ = run_frame(job, maps)
+    assert frame.table_overflow == 1
+    assert frame.tables[1] == {7: rows[:8], 8: [100]}
+    assert frame.entries == [(226, 7)] and len(frame.resolved) == 1
+    assert all(d != 240 for d, _ in frame.resolved[0]["matched"].values())
+    assert frame.resolved == [naive_resolution(job, 226, 7, frame.tables, None)]
+    # eight fit
+    maps[1, 240, 7] = 10
+    frame, _ = run_frame(job, maps)
+    assert frame.table_overflow == 0 and frame.tables[1][7] == rows[:8]
+
+
+def test_candidate_tie_takes_the_first_in_range_then_table_order():
+    job = stagger_job(tau=40)
+    # d0 = 48: 51 bins at m = 0, candidates 50 at r-1 and 52 at r+1 are both one bin off
+    tables = [{}, {4: [50], 6: [52]}]
+    resolved = am.resolve_entry(job, 48, 5, tables)
+    assert resolved["matched"] == {1: (50, -1)} and resolved["errors"] == {1: UNIT_BIN}
+    tables = [{}, {6: [52], 5: [60, 50]}]
+    resolved = am.resolve_entry(job, 48, 5, tables)
+    assert resolved["matched"] == {1: (50, 0)}
+    # r-1 and r+1 outside the map are not looked at
+    assert am.resolve_entry(job, 48, 0, [{}, {0: [51]}])["matched"] == {1: (51, 0)}
+    assert am.resolve_entry(job, 48, 31, [{}, {30: [51]}])["matched"] == {1: (51, -1)}
+
+
+def test_score_tie_takes_the_smaller_fold_then_the_positive():
+    job = stagger_job(tau=40)
+    # d0 = 50: predictions 53.125 + 16m
+    tables = [{}, {3: [53, 69]}]
+    resolved = am.resolve_entry(job, 50, 3, tables)
+    assert resolved["accepted"] == [0, 1] and resolved["fold"] == 0
+    tables = [{}, {3: [37, 69]}]
+    resolved = am.resolve_entry(job, 50, 3, tables)
+    assert resolved["accepted"] == [1, -1] and resolved["fold"] == 1
+    assert resolved["state"] == am.ST_AMBIGUOUS and resolved["nacc"] == 2
+    # a smaller score later in the order wins
+    tables = [{}, {3: [54, 37]}]
+    resolved = am.resolve_entry(job, 50, 3, tables)
+    assert resolved["accepted"] == [0, -1]
+    assert resolved["fold"] == -1 and resolved["score"] == UNIT_BIN // 8
+
+
+def test_acceptance_is_inclusive_at_tau():
+    # tau = 0.125 bins is 8192 units, the error of m = 2 in the example
+    job = stagger_job(tau=4)
+    assert am.resolve_entry(job, 50, 3, [{}, {3: [85]}])["state"] == am.ST_RESOLVED
+    job = stagger_job(tau=3)
+    assert am.resolve_entry(job, 50, 3, [{}, {3: [85]}])["state"] == am.ST_UNRESOLVED
+
+
+def test_every_taking_part_look_must_accept():
+    job = stagger_job(looks=3, rho=[RHO_17_16, RHO_9_8], folds=3)
+    # u = 50 + 512: look 1 at 53.125 + 32 = 85.125, look 2 at 562*9/8 mod 256 = 120.25
+    tables = [{}, {3: [85]}, {3: [120]}]
+    resolved = am.resolve_entry(job, 50, 3, tables)
+    assert resolved["state"] == am.ST_RESOLVED and resolved["fold"] == 2
+    assert resolved["matched"] == {1: (85, 0), 2: (120, 0)}
+    assert resolved["score"] == UNIT_BIN // 8 + UNIT_BIN // 4
+    # look 2 has nothing near, so nothing is accepted
+    resolved = am.resolve_entry(job, 50, 3, [{}, {3: [85]}, {3: [100]}])
+    assert resolved["state"] == am.ST_UNRESOLVED and resolved["nacc"] == 0
+    assert resolved["matched"] == {} and resolved["fold"] == 0
+    # a look with no candidate accepts nothing
+    resolved = am.resolve_entry(job, 50, 3, [{}, {3: [85]}, {}])
+    assert resolved["state"] == am.ST_UNRESOLVED
+
+
+def test_blanked_look_does_not_take_part():
+    job = stagger_job(looks=3, rho=[RHO_17_16, RHO_9_8], folds=3)
+    maps = stagger_maps(job)
+    maps[0, 50, 3] = 1000
+    maps[1, 85, 3] = 1000
+    maps[2, 100, 3] = 1000
+    flags = np.zeros((3, job.range), dtype=bool)
+    frame, decisions = run_frame(job, maps, flags)
+    assert frame.resolved[0]["state"] == am.ST_UNRESOLVED
+    # look 2 blanked in column 3: only look 1 takes part, and it resolves
+    flags[2, 3] = True
+    frame, decisions = run_frame(job, maps, flags)
+    resolved = frame.resolved[0]
+    assert resolved["parts"] == [1] and resolved["state"] == am.ST_RESOLVED
+    fields, image = am.stagger_record(job, decisions, 50, 3, resolved)
+    words = record_words(image)
+    assert words[0] >> 25 & 7 == 1 and words[0] >> 28 == 4
+    assert words[3] == 85 and words[5:] == [1000, 0, 0]
+    # blanked in the neighbour column only: look 2 still takes part
+    flags[2] = False
+    flags[2, 4] = True
+    frame, _ = run_frame(job, maps, flags)
+    assert frame.resolved[0]["parts"] == [1, 2]
+    # no look takes part: unresolved with NACC 0 although look 1 would match
+    flags[1:, 3] = True
+    frame, decisions = run_frame(job, maps, flags)
+    resolved = frame.resolved[0]
+    assert resolved["parts"] == [] and resolved["nacc"] == 0
+    fields, image = am.stagger_record(job, decisions, 50, 3, resolved)
+    words = record_words(image)
+    assert words[0] & 0x0E003C00 == 0 and words[1] >> 26 == 0 and words[3] == 0
+    assert fields["snap_cells"] == [(50, 3)] * 3
+
+
+def test_record_fields_of_a_negative_fold_and_step():
+    job = stagger_job()
+    maps = stagger_maps(job)
+    # u = 50 - 3*256: look 1 at 53.125 - 48 = 5.125, found one range lower
+    maps[0, 50, 12] = 1000
+    maps[1, 5, 11] = 700
+    frame, decisions = run_frame(job, maps)
+    resolved = frame.resolved[0]
+    assert resolved["fold"] == -3 and resolved["matched"] == {1: (5, -1)}
+    fields, image = am.stagger_record(job, decisions, 50, 12, resolved)
+    words = record_words(image)
+    assert words[1] >> 28 == 0xD and words[1] >> 26 & 3 == 1
+    assert words[3] == 5 | 3 << 8 and words[5] == 700
+    assert fields["snap_cells"] == [(50, 12), (5, 11)]
+    assert fields["fold"] == -3 and fields["matched"] == 1
+
+
+def test_look_zero_offsets_snr_and_mask():
+    job = stagger_job(looks=3, rho=[RHO_17_16, RHO_9_8], folds=3, td=1, gd=1)
+    maps = stagger_maps(job)
+    maps[0, 50, 12] = 1000
+    maps[0, 50, 11] = 500
+    maps[0, 49, 12] = 400
+    maps[0, 48, 12] = 300
+    maps[1, 50, 12] = 4000
+    maps[1, 50, 13] = 3000
+    maps[2, 50, 12] = 3000
+    flags = np.zeros((3, job.range), dtype=bool)
+    flags[1, 13] = True
+    frame, decisions = run_frame(job, maps, flags)
+    assert frame.entries == [(50, 12)]
+    fields, image = am.stagger_record(job, decisions, 50, 12, frame.resolved[0])
+    # the look-1 blanking of column 13 does not stop the look-0 range offset
+    assert fields["range_offset"] == am.parabolic_offset(500, 1000, 10)
+    assert fields["range_offset"] == round((500 - 10) / (2 * (500 - 2000 + 10)) * 4096)
+    assert fields["doppler_offset"] == am.parabolic_offset(400, 1000, 10)
+    # SNR of look 0: window of 8 range and 2 Doppler cells, one of them 300
+    noise = (8 * 10 + 300 + 10) / 10
+    assert abs(fields["snr"] - round(2560 * math.log10(1000 / noise))) <= 1
+    assert fields["npart"] == 1 and fields["blank"] == 0 and fields["mask"] == 7
+    # look 2 blanked in column 12 shows in BLANK and drops out of MASK
+    flags[2, 12] = True
+    frame, decisions = run_frame(job, maps, flags)
+    fields, _ = am.stagger_record(job, decisions, 50, 12, frame.resolved[0])
+    assert fields["blank"] == 4 and fields["mask"] == 3
+    # a blanked look-0 neighbour column zeroes the range offset
+    flags[0, 11] = True
+    frame, decisions = run_frame(job, maps, flags)
+    fields, _ = am.stagger_record(job, decisions, 50, 12, frame.resolved[0])
+    assert fields["range_offset"] == 0 and fields["doppler_offset"] != 0
+
+
+def test_per_look_filter_uses_the_look_map_and_blanking():
+    job = stagger_job(looks=2)
+    maps = stagger_maps(job)
+    # look 1: a larger neighbour in column 6 suppresses (4, 5) until column 6 is
+    # blanked for look 1. Look 0's map has no say in look 1's filter.
+    maps[1, 4, 5] = 1000
+    maps[1, 5, 6] = 2000
+    maps[0, 4, 5] = 5000
+    flags = np.zeros((2, job.range), dtype=bool)
+    frame, _ = run_frame(job, maps, flags)
+    assert frame.tables[1] == {6: [5]}
+    flags[1, 6] = True
+    frame, _ = run_frame(job, maps, flags)
+    assert frame.tables[1] == {5: [4]}
+    # blanking column 6 for look 0 only changes nothing for look 1
+    flags[1, 6] = False
+    flags[0, 6] = True
+    frame, _ = run_frame(job, maps, flags)
+    assert frame.tables[1] == {6: [5]}
+    # equal plateau: the first declared in scan order is kept in each look
+    maps = stagger_maps(job)
+    maps[:, 7, 3] = maps[:, 7, 4] = maps[:, 8, 3] = 800
+    frame, _ = run_frame(job, maps)
+    assert frame.entries == [(7, 3)] and frame.tables[1] == {3: [7]}
+    # without the filter every declared cell counts
+    frame, _ = run_frame(stagger_job(filter=0), maps)
+    assert frame.entries == [(7, 3), (7, 4), (8, 3)]
+
+
+def naive_stagger(job, decisions):
+    """Detections by the cell-at-a-time filter, list and tables in scan order."""
+    flags = decisions.blanked
+    peaks = []
+    for look in range(job.looks):
+        power = decisions.looks[look]["sums"]["CUT"]
+        decided = decisions.looks[look]["decided"]
+        sets = None if flags is None else flags[look].astype(np.int64)
+        peaks.append([(d, r) for d in range(job.doppler) for r in range(job.range)
+                      if am.is_reported(d, r, power, decided, job.filter, sets)])
+    tables, overflow = [{}], 0
+    for look in range(1, job.looks):
+        table = {}
+        for d, r in peaks[look]:
+            if len(table.get(r, [])) == 8:
+                overflow = 1
+            else:
+                table.setdefault(r, []).append(d)
+        tables.append(table)
+    return peaks, peaks[0][:job.cap], tables, overflow
+
+
+def naive_resolution(job, d0, r, tables, flags):
+    """Resolution from unwrapped positions in exact fractions of a bin."""
+    rows = job.doppler
+    tau = Fraction(job.tau, 32)
+    parts = [look for look in range(1, job.looks) if flags is None or not flags[look][r]]
+    accepted, best = [], None
+    for m in am.hypothesis_order(job.folds):
+        errors, picks = {}, {}
+        for look in parts:
+            where = (d0 + m * rows) * Fraction(job.rho[look - 1], 1 << 16) % rows
+            error, pick = None, None
+            for step in (-1, 0, 1):
+                if not 0 <= r + step < job.range:
+                    continue
+                for d in tables[look].get(r + step, []):
+                    gap = min((where - d) % rows, (d - where) % rows)
+                    if error is None or gap < error:
+                        error, pick = gap, (d, step)
+            if error is None:
+                break
+            if error > tau:
+                break
+            errors[look], picks[look] = error, pick
+        else:
+            if parts:
+                accepted.append(m)
+                score = sum(errors.values())
+                if best is None or score < best[0]:
+                    best = (score, m, picks, errors)
+    if not accepted:
+        return dict(state=am.ST_UNRESOLVED, nacc=0, fold=0, matched={}, errors={},
+                    parts=parts, accepted=[])
+    return dict(state=am.ST_RESOLVED if len(accepted) == 1 else am.ST_AMBIGUOUS,
+                nacc=len(accepted), fold=best[1], matched=best[2],
+                errors={k: int(v * UNIT_BIN) for k, v in best[3].items()},
+                parts=parts, accepted=accepted, score=int(best[0] * UNIT_BIN))
+
+
+def random_stagger_case(rng):
+    looks = int(rng.integers(2, 5))
+    rows = int(rng.choice([8, 16, 32, 64]))
+    length = int(rng.integers(12, 40))
+    denominators = [8, 16, 32, 64]
+    rho = [int(UNIT_BIN + rng.integers(1, 16) * UNIT_BIN // rng.choice(denominators))
+           for _ in range(3)]
+    job = stagger_job(looks=looks, doppler=rows, range=length, tr=2, gr=1,
+                      td=int(rng.integers(0, 2)), gd=0, rho=rho,
+                      folds=int(rng.integers(0, 8)), tau=int(rng.integers(0, 256)),
+                      filter=int(rng.random() < 0.7), cap=int(rng.integers(1, 40)))
+    maps = rng.integers(5, 15, size=(looks, rows, length)).astype(np.int64)
+    for _ in range(int(rng.integers(5, 60))):
+        look = int(rng.integers(0, looks))
+        maps[look, rng.integers(0, rows), rng.integers(0, length)] = rng.choice([60, 200, 200])
+    # a crowded column fills some tables
+    column = int(rng.integers(0, length))
+    maps[1:, ::2, column] = 300
+    flags = rng.random((looks, length)) < 0.15 if rng.random() < 0.6 else None
+    return job, maps, flags
+
+
+@pytest.mark.parametrize("seed", range(12))
+def test_stagger_frame_against_cell_by_cell(seed):
+    rng = np.random.default_rng(900 + seed)
+    job, maps, flags = random_stagger_case(rng)
+    frame, decisions = run_frame(job, maps, flags, entry=4)
+    peaks, entries, tables, overflow = naive_stagger(job, decisions)
+    for look in range(job.looks):
+        assert [tuple(c) for c in np.argwhere(frame.peaks[look])] == peaks[look]
+    assert frame.entries == entries and frame.tables == tables
+    assert frame.overflow == int(len(peaks[0]) > job.cap)
+    assert frame.table_overflow == overflow
+    for (d0, r), resolved in zip(frame.entries, frame.resolved):
+        want = naive_resolution(job, d0, r, tables, flags)
+        got = {k: resolved[k] for k in want}
+        assert got == want
+
+
+def test_random_frames_reach_every_state():
+    seen = set()
+    for seed in range(12):
+        job, maps, flags = random_stagger_case(np.random.default_rng(900 + seed))
+        frame, _ = run_frame(job, maps, flags, entry=4)
+        seen |= {e["state"] for e in frame.resolved}
+        seen |= {"tovf"} if frame.table_overflow else set()
+        seen |= {"ovf"} if frame.overflow else set()
+    assert seen == {am.ST_UNRESOLVED, am.ST_RESOLVED, am.ST_AMBIGUOUS, "tovf", "ovf"}
+
+
+def stagger_cube(mem, job, targets):
+    """Every cell has channel 0 = (2, 0), power 4 with CHMASK 1, and channel 1
+    tagged with its look, d and r. targets gives (look, d, r, I)."""
+    for look in range(job.looks):
+        for d in range(job.doppler):
+            for r in range(job.range):
+                cell = np.zeros((am.CHANNELS, 2), dtype="<i2")
+                cell[0, 0] = 2
+                cell[1] = (look, d * job.range + r)
+                mem.write(am.cell_address(job, look, d, r), cell.tobytes())
+    for look, d, r, value in targets:
+        cell = np.zeros((am.CHANNELS, 2), dtype="<i2")
+        cell[0, 0] = value
+        cell[1] = (look, d * job.range + r)
+        mem.write(am.cell_address(job, look, d, r), cell.tobytes())
+
+
+def snapshot_tag(result, job, index, look):
+    base = job.snap_base + am.CELL_BYTES * (index * job.looks + look)
+    data, mask = result.writes[base]
+    assert mask == b"\xff" * 32
+    cell = np.frombuffer(data, dtype="<i2").reshape(8, 2)
+    return int(cell[1, 0]), divmod(int(cell[1, 1]), job.range)
+
+
+def test_stagger_job_end_to_end():
+    # D = 32 and rho = 17/16: S_1 = 2 bins. tau = 0.5 bins (raw 16) passes the
+    # alias check since K_1(14) = 28 bins is 4 bins from zero.
+    rows, length = 32, 16
+    job = job_with(looks=2, est=am.EST_CA, range=length, doppler=rows, tr=2, gr=0, td=0,
+                   gd=0, shift=0, chmask=1, cap=8, smode=1, folds=7, tau=16,
+                   rho=[RHO_17_16], fuse_k=0, filter=1,
+                   cube_base=[0x100000, 0x200000], dstride=[length * 768] * 2,
+                   map_base=[0x300000, 0x340000], rec_base=0x400000, snap_base=0x410000)
+    assert am.config_errors(job) == 0
+    # u = 5 + 3*32 = 101 is 107.3125 mod 32 = 11.3 in look 1, one range up
+    targets = [(0, 5, 6, 40), (1, 11, 7, 40), (0, 20, 12, 40), (1, 25, 3, 30)]
+    mem = am.Memory()
+    stagger_cube(mem, job, targets)
+    result = am.run_job(job, mem, [8 << 16] * am.TABLE_ENTRIES)
+    assert result.status == am.RES_DONE and result.record_count == 2
+    assert result.status_word == am.RESULT_VALID | am.RES_DONE
+    first, second = result.detections
+    assert (first["d"], first["r"], first["state"], first["fold"]) == (5, 6, am.ST_RESOLVED, 3)
+    assert (second["d"], second["r"], second["state"]) == (20, 12, am.ST_UNRESOLVED)
+    words = record_words(result.records[0x400000])
+    assert words[0] == 6 | 1 << 10 | 5 << 16 | 1 << 25
+    assert words[3] == 11 | 1 << 8 and words[4:] == [1600, 1600, 0, 0]
+    words = record_words(result.records[0x400020])
+    assert words[0] == 12 | 20 << 16 and words[1] >> 26 == 0 and words[3] == 0
+    assert words[4:] == [1600, 0, 0, 0]
+    # snapshots: the matched cell of look 1, and (d0, r) when unresolved
+    assert snapshot_tag(result, job, 0, 0) == (0, (5, 6))
+    assert snapshot_tag(result, job, 0, 1) == (1, (11, 7))
+    assert snapshot_tag(result, job, 1, 0) == (0, (20, 12))
+    assert snapshot_tag(result, job, 1, 1) == (1, (20, 12))
+    assert set(result.records) == {0x400000, 0x400020}
+    assert len([a for a in result.writes if a >= 0x410000]) == 4 * am.CELL_BEATS
+
+    # cap 1 keeps the first record, and the overflow shows in the status
+    capped = am.run_job(job_with(**dict(vars(job), cap=1)), mem, [8 << 16] * am.TABLE_ENTRIES)
+    assert capped.record_count == 1 and capped.overflow == 1
+    assert capped.records == {0x400000: result.records[0x400000]}
+    assert capped.status_word == am.RESULT_VALID | am.RESULT_OVF | am.RES_DONE
+
+
+def test_table_overflow_in_the_status_word():
+    rows, length = 32, 16
+    job = job_with(looks=2, est=am.EST_CA, range=length, doppler=rows, tr=2, gr=0, td=0,
+                   gd=0, chmask=1, cap=8, smode=1, folds=7, tau=16, rho=[RHO_17_16],
+                   cube_base=[0x100000, 0x200000], dstride=[length * 768] * 2,
+                   map_base=[0x300000, 0x340000], rec_base=0x400000, snap_base=0x410000)
+    targets = [(1, d, 9, 40) for d in range(0, 27, 3)] + [(0, 5, 6, 40)]
+    mem = am.Memory()
+    stagger_cube(mem, job, targets)
+    result = am.run_job(job, mem, [8 << 16] * am.TABLE_ENTRIES)
+    assert result.table_overflow == 1 and result.record_count == 1
+    assert result.status_word == am.RESULT_VALID | am.RESULT_TOVF | am.RES_DONE
+    assert result.stagger.tables[1][9] == list(range(0, 22, 3))
+
+
+def test_stagger_fields_do_nothing_outside_stagger_mode():
+    mem = am.Memory()
+    table = [8 << 16] * am.TABLE_ENTRIES
+    plain = am.run_job(small_blank_job(mem), mem, table)
+    other = am.run_job(small_blank_job(mem, folds=7, tau=255, rho=[RHO_9_8, 1, 2]), mem,
+                       table)
+    assert other.records == plain.records and other.writes == plain.writes
+    assert other.detections == plain.detections and other.status_word == plain.status_word
+    assert other.stagger is None
