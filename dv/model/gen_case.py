@@ -73,7 +73,7 @@ def number(value):
 
 CASE_KEYS = ("scene", "table", "pool_table", "layout", "interrupted", "rejected", "cmap",
              "like", "finds", "spatial_misses", "misses", "cube_of", "same_records",
-             "done_or_timeout", "expect_blank")
+             "done_or_timeout", "expect_blank", "expect_flags", "expect_records")
 
 
 def build_job(index, spec):
@@ -115,11 +115,86 @@ def build_job(index, spec):
     job.snap_base += skew.get("snap_base", 0)
     if "mask_base" in skew:
         job.mask_base += skew["mask_base"]
+    ratios = look_ratios(spec.get("scene", {}))
+    if ratios is not None and "rho" not in spec:
+        job.rho = [rho_field(ratios[l]) if l < len(ratios) else 0
+                   for l in range(1, am.MAX_LOOKS)]
     if "shift" not in spec:
         mean = spec.get("scene", {}).get("noise_mean", 1024)
         used = max(bin(job.chmask).count("1"), 1)
         job.shift = int(min(31, max(0, math.ceil(math.log2(TARGET_AMPLITUDE * used / mean)))))
     return job
+
+
+# Staggered chirp timing
+
+def look_ratios(scene):
+    """rho of every look named by a scene's "stagger" entry, look 0 first, or
+    None. The ratio of look l is f[l]*T[l] / (f[0]*T[0]), from chirp periods
+    and carriers, or given directly as "rho" (looks 1 up)."""
+    stagger = scene.get("stagger")
+    if stagger is None:
+        return None
+    if "rho" in stagger:
+        return [1.0] + [float(value) for value in stagger["rho"]]
+    periods = stagger["periods_us"]
+    carriers = stagger.get("carriers_ghz", [1.0] * len(periods))
+    if len(carriers) != len(periods):
+        raise SystemExit("stagger gives %d periods and %d carriers"
+                         % (len(periods), len(carriers)))
+    first = periods[0] * carriers[0]
+    return [period * carrier / first for period, carrier in zip(periods, carriers)]
+
+
+def rho_field(ratio):
+    """RHO field of a ratio, to the nearest 2^-16."""
+    return int(math.floor(ratio * 65536 + 0.5))
+
+
+def per_look(value, look, default=None):
+    """A per-look target value given once or as a list by look."""
+    if isinstance(value, list):
+        return value[look] if look < len(value) else default
+    return default if value is None else value
+
+
+def stagger_cells(job, scene, target):
+    """Cells of a target given by its unwrapped look-0 position u, look by
+    look: (look, [(d, r, amplitude share), ...]). Look l sees the target at
+    u*rho[l] mod D in the bin nearest to it, or with "split" shared between
+    the two bins around it, at range r plus the look's "walk"."""
+    ratios = look_ratios(scene)
+    if ratios is None or len(ratios) < job.looks:
+        raise SystemExit("a target with u needs stagger timing for every look")
+    rows = job.doppler
+    out = []
+    for look in target.get("looks", range(job.looks)):
+        if per_look(target.get("snr_db"), look, 20.0) is None:
+            continue
+        r = target["r"] + per_look(target.get("walk", 0), look, 0)
+        if not 0 <= r < job.range:
+            raise SystemExit("target u=%s walks to range %d in look %d"
+                             % (target["u"], r, look))
+        position = (target["u"] * ratios[look]) % rows
+        if target.get("split"):
+            low = math.floor(position)
+            share = position - low
+            cells = [(low % rows, r, 1.0 - share), ((low + 1) % rows, r, share)]
+        else:
+            cells = [(int(math.floor(position + 0.5)) % rows, r, 1.0)]
+        out.append((look, cells))
+    return out
+
+
+def stagger_truth(job, scene, target):
+    """Look-0 cell, fold and nearest look-l cells of a target with u."""
+    rows = job.doppler
+    nearest = int(math.floor(target["u"] + 0.5))
+    d0 = nearest % rows
+    fold = (nearest - d0) // rows
+    cells = {look: max(cells, key=lambda cell: cell[2])[:2]
+             for look, cells in stagger_cells(job, scene, target)}
+    return (d0, target["r"]), fold, cells
 
 
 # Cube synthesis
@@ -157,6 +232,14 @@ def synthesize(job, scene, rng):
                 weight = (rng.standard_normal() + 1j * rng.standard_normal()) / math.sqrt(2)
             d, r = target["d"], target["r"]
             field[look, d, r] += amplitude * math.sqrt(snr) * weight * angle
+
+    for target in scene.get("moving", []):
+        angle = np.exp(1j * rng.uniform(0, 2 * np.pi, size=am.CHANNELS))
+        for look, cells in stagger_cells(job, scene, target):
+            snr = 10.0 ** (per_look(target.get("snr_db"), look, 20.0) / 10.0)
+            weight = np.exp(1j * rng.uniform(0, 2 * np.pi))
+            for d, r, share in cells:
+                field[look, d, r] += amplitude * math.sqrt(snr) * share * weight * angle
 
     samples = np.empty((looks, rows, length, am.CHANNELS, 2), dtype=np.float64)
     samples[..., 0] = np.rint(field.real)
@@ -468,22 +551,65 @@ def stream_bursts(job, result, stream, look):
         return "B", bursts, 2
     if stream == "snap_read":
         bursts = []
-        for det in result.detections:
-            for l in range(job.looks):
-                bursts += read_bursts(am.cell_address(job, l, det["d"], det["r"]), am.CELL_BEATS)
+        for _, cells in gathered(job, result):
+            for l, (d, r) in enumerate(cells):
+                bursts += read_bursts(am.cell_address(job, l, d, r), am.CELL_BEATS)
         return "R1", bursts, 1
     if stream == "snap_write":
         bursts = []
-        for det in result.detections:
+        for index, _ in gathered(job, result):
             for l in range(job.looks):
-                slot = job.snap_base + am.CELL_BYTES * (det["index"] * job.looks + l)
+                slot = job.snap_base + am.CELL_BYTES * (index * job.looks + l)
                 bursts += write_bursts(slot, am.CELL_BEATS)
         return "B", bursts, 3
     if stream == "rec_write":
-        bursts = [(job.rec_base + am.RECORD_BYTES * det["index"], 1)
-                  for det in result.detections]
+        bursts = [(job.rec_base + am.RECORD_BYTES * index, 1)
+                  for index, _ in gathered(job, result)]
         return "B", bursts, 3
     raise SystemExit("unknown stream %r" % stream)
+
+
+def stagger_of(job):
+    return bool(getattr(job, "smode", 0) & 1)
+
+
+def field_of(word, low, width, signed=False):
+    value = (word >> low) & ((1 << width) - 1)
+    if signed and value >> (width - 1):
+        value -= 1 << width
+    return value
+
+
+def stagger_records(job, result):
+    """Fields of the stagger records a job writes, read from the record
+    images in record order."""
+    out = []
+    for addr in sorted(result.records, key=lambda a: (a - job.rec_base) & am.ADDR_MASK):
+        image = result.records[addr]
+        words = [int.from_bytes(image[4 * k:4 * k + 4], "little") for k in range(8)]
+        d0, r = field_of(words[0], 16, 9), field_of(words[0], 0, 10)
+        matched = field_of(words[0], 25, 3)
+        cells = [(d0, r)]
+        for look in range(1, job.looks):
+            if matched >> (look - 1) & 1:
+                low = 10 * (look - 1)
+                cells.append((field_of(words[3], low, 8),
+                              r + field_of(words[3], low + 8, 2, signed=True)))
+            else:
+                cells.append((d0, r))
+        out.append({"index": ((addr - job.rec_base) & am.ADDR_MASK) // am.RECORD_BYTES,
+                    "d": d0, "r": r, "nacc": field_of(words[0], 10, 4), "matched": matched,
+                    "state": field_of(words[1], 26, 2),
+                    "fold": field_of(words[1], 28, 4, signed=True), "cells": cells})
+    return out
+
+
+def gathered(job, result):
+    """(record index, snapshot cell of every look) in gather order. In stagger
+    mode a look with a matched cell is copied from that cell."""
+    if stagger_of(job):
+        return [(rec["index"], rec["cells"]) for rec in stagger_records(job, result)]
+    return [(det["index"], [(det["d"], det["r"])] * job.looks) for det in result.detections]
 
 
 def apply_writes(mem, result):
@@ -508,6 +634,9 @@ def job_cycles(job, cfg, detections):
         rows = job.doppler + 2 * job.doppler_reach
         base += rows * job.looks * (latency + 3 * job.range + 100)
         base += job.looks * job.range + 16 + 2 * latency
+    # The resolve pass runs through the look-0 list after the scan
+    if stagger_of(job):
+        base += detections * (2 * job.folds + 32) + 32
     # The scan waits for clutter chunks, which a slow peer returns one by one
     if cmode_of(job) in CMODE_WRITES:
         chunks = job.doppler * job.looks * -(-job.range // CMAP_CHUNK_WORDS)
@@ -527,7 +656,14 @@ def job_cycles(job, cfg, detections):
 #                constant [[d, r, I, looks...]], fill [[d, r, I, Q, looks...]],
 #                power [{d, r, sum or q/half/delta, looks}] (exact channel power),
 #                raise [{look, cols: [r, ...] or {from, to}, factor_db}] (noise
-#                mean of those columns of the look raised in every row)
+#                mean of those columns of the look raised in every row),
+#                stagger {periods_us, carriers_ghz} or {rho: [look 1 up]} (the
+#                look ratios, which also give the job's RHO fields unless it
+#                names rho), moving [{u, r, walk, snr_db, split, looks, expect}]
+#                (steady targets at unwrapped look-0 position u in bins: look l
+#                sees one at u*rho[l] mod D and range r + walk, walk and snr_db
+#                a number or a list by look, snr_db null leaving a look out;
+#                split shares it between the two bins around that position)
 #   table        {"pfa": p} (default 1e-4), {"const": T} or {"code": entry},
 #                plus "entries" overrides; pool_table the same for the pooled region
 #   layout       base, rstride, dstride, cube_offset, rec_offset, snap_offset,
@@ -557,6 +693,11 @@ def job_cycles(job, cfg, detections):
 #   expect_blank "raise" (the pairs the scene raises) or [[look, cols], ...]:
 #                the model must blank exactly these (look, column) pairs, else
 #                the case is refused
+#   expect_records, expect_flags {ovf, tovf}: the record count and result
+#                flags the model must give, else the case is refused. In stagger
+#                mode a moving target with expect (RESOLVED, AMBIGUOUS or
+#                UNRESOLVED) must get that state in its look-0 record, and a
+#                RESOLVED one its true fold and the cells it was placed in
 #
 # Blanking keys of a job: imode (0 Off, 1 Absolute, 2 Cross, 3 a config error,
 # or a name), ti, pc, nf (a list by look) and mask_base. Without mask_base a job
@@ -824,6 +965,16 @@ class Case:
             self.check_same(index, spec["same_records"], result)
         if "expect_blank" in spec:
             self.check_blank(index, job, spec, result)
+        if "expect_records" in spec and result.record_count != spec["expect_records"]:
+            raise SystemExit("%s: job %d writes %d records, not %d"
+                             % (self.name, index, result.record_count, spec["expect_records"]))
+        for flag, bit in (("ovf", am.RESULT_OVF), ("tovf", getattr(am, "RESULT_TOVF", 0))):
+            wanted = spec.get("expect_flags", {}).get(flag)
+            if wanted is not None and bool(result.status_word & bit) != wanted:
+                raise SystemExit("%s: job %d has %s %s" % (self.name, index, flag.upper(),
+                                                           "clear" if wanted else "set"))
+        if stagger_of(job) and not result.cfg_err:
+            self.check_moving(index, job, spec, result)
         if spec.get("spatial_misses"):
             spatial = copy.copy(job)
             spatial.cmode = 0
@@ -856,6 +1007,37 @@ class Case:
             raise SystemExit("%s: job %d blanks %d pairs not expected %s and misses %d %s"
                              % (self.name, index, len(extra), extra[:8], len(missing),
                                 missing[:8]))
+
+    def check_moving(self, index, job, spec, result):
+        """Each moving target with "expect" gets that state in the model's
+        record of its look-0 cell. A RESOLVED one must carry its true fold and,
+        unless it is split over two bins, the cells the scene put it in."""
+        scene = spec.get("scene", {})
+        records = {(rec["d"], rec["r"]): rec for rec in stagger_records(job, result)}
+        names = {"UNRESOLVED": 0, "RESOLVED": 1, "AMBIGUOUS": 2}
+        for target in scene.get("moving", []):
+            if "expect" not in target:
+                continue
+            cell, fold, cells = stagger_truth(job, scene, target)
+            rec = records.get(cell)
+            where = "%s: job %d target u=%s r=%d" % (self.name, index, target["u"], target["r"])
+            if rec is None:
+                raise SystemExit("%s has no record at look-0 cell %s" % (where, cell))
+            if rec["state"] != names[target["expect"]]:
+                raise SystemExit("%s is in state %d, not %s (NACC %d, fold %d)"
+                                 % (where, rec["state"], target["expect"], rec["nacc"],
+                                    rec["fold"]))
+            if target["expect"] != "RESOLVED":
+                continue
+            if rec["fold"] != fold:
+                raise SystemExit("%s resolves to fold %d, not %d" % (where, rec["fold"], fold))
+            if target.get("split"):
+                continue
+            for look in range(1, job.looks):
+                if look in cells and rec["matched"] >> (look - 1) & 1:
+                    if rec["cells"][look] != cells[look]:
+                        raise SystemExit("%s matches %s in look %d, not %s"
+                                         % (where, rec["cells"][look], look, cells[look]))
 
     def check_same(self, index, other, result):
         """Map words, records and counts of two jobs agree (record images hold

@@ -634,6 +634,115 @@ def draw_blanking(rng, jobs, slots, wrap_job, faults):
         job["comment"] += " " + word
 
 
+# Doppler ambiguity resolution
+
+STAGGER_SHARE = 0.15    # jobs that run in stagger mode
+STAGGER_FAULT = 0.25    # cases with a job failing one of the stagger checks
+NICE_RATIOS = (17 / 16, 9 / 8, 15 / 16, 5 / 4, 7 / 8, 33 / 32)
+
+
+def aliased(doppler, rhos, folds, tau):
+    """Some hypothesis step h up to 2M lies within 2*tau of 0 in every look."""
+    size = doppler << 16
+    for h in range(1, 2 * folds + 1):
+        if all(min(h * (doppler * rho) % size, -h * (doppler * rho) % size) <= tau << 12
+               for rho in rhos):
+            return True
+    return False
+
+
+def draw_ratios(rng, looks):
+    """RHO fields of looks 1 to 3, from chirp periods and carriers or a plain
+    fraction. Looks past L get junk, which no check reads."""
+    out = []
+    for _ in range(1, am.MAX_LOOKS):
+        if rng.random() < 0.3:
+            ratio = rng.choice(NICE_RATIOS)
+        else:
+            ratio = rng.uniform(0.9, 1.2) * rng.uniform(76.0, 81.0) / rng.uniform(76.0, 81.0)
+        out.append(int(ratio * 65536 + 0.5))
+    for look in range(max(looks, 1), am.MAX_LOOKS):
+        out[look - 1] = rng.getrandbits(18)
+    return out
+
+
+def stagger_keys(rng, job, alias):
+    """SMODE, FOLDS, TAU and RHO of a stagger job, aliasing or not as asked,
+    and moving targets at several folds. None when no draw fits."""
+    looks, rows = job["looks"], job["doppler"]
+    for _ in range(200):
+        rho = draw_ratios(rng, looks)
+        folds = pick(rng, [(1, 0), (2, rng.randint(1, 3)), (2, rng.randint(4, 7))])
+        tau = pick(rng, [(5, rng.randint(8, 48)), (1, rng.randint(0, 255)), (1, 0)])
+        if aliased(rows, rho[:looks - 1], folds, tau) == alias:
+            break
+    else:
+        return None
+    keys = {"smode": 1, "folds": folds, "tau": tau, "rho": rho,
+            "fuse_k": rng.randint(0, 7)}
+    if looks >= 2 and not alias:
+        scene = job["scene"]
+        scene["stagger"] = {"rho": [value / 65536 for value in rho[:looks - 1]]}
+        moving = []
+        for _ in range(rng.randint(0, 5)):
+            fold = rng.randint(-folds, folds)
+            target = {"u": round(fold * rows + rng.uniform(0, rows), 2),
+                      "r": rng.randrange(job["range"]),
+                      "snr_db": round(rng.uniform(10, 35), 1)}
+            if job["range"] > 2 and rng.random() < 0.3:
+                target["walk"] = [0] + [rng.choice([-1, 0, 1]) for _ in range(1, looks)]
+                edge = [target["r"] + step for step in target["walk"]]
+                if min(edge) < 0 or max(edge) >= job["range"]:
+                    del target["walk"]
+            if rng.random() < 0.3:
+                target["split"] = True
+            moving.append(target)
+        if moving:
+            scene["moving"] = moving
+    return keys
+
+
+def draw_stagger(rng, jobs, faults):
+    """Turn some jobs into stagger jobs, and maybe one into a failing one.
+
+    This stream is drawn after every other field, so a job that stays as it
+    was keeps all of its draws. Jobs already drawn to fail a check and jobs on
+    a clutter map chain that would fail are left alone.
+    """
+    fault_job = None
+    if rng.random() < STAGGER_FAULT:
+        fault_job = rng.randrange(len(jobs))
+        if fault_job in faults or "cmap" in jobs[fault_job]:
+            fault_job = None
+    for index, job in enumerate(jobs):
+        if index == fault_job:
+            bits = 0
+            if job["looks"] < 2:
+                bits |= 1 << am.CFGERR_SLOOKS
+            if job["pooled"]:
+                bits |= 1 << am.CFGERR_SPOOL
+            alias = not bits or rng.random() < 0.5
+            keys = stagger_keys(rng, job, alias)
+            if keys is None:
+                continue
+            job.update(keys)
+            if aliased(job["doppler"], keys["rho"][:max(job["looks"] - 1, 0)],
+                       keys["folds"], keys["tau"]):
+                bits |= 1 << am.CFGERR_SALIAS
+            # A job that fails FUSE without stagger passes it now
+            faults[index] = bits
+            job["comment"] += " stagger fails %05X" % bits
+            continue
+        if (rng.random() >= STAGGER_SHARE or index in faults or job["looks"] < 2
+                or job["pooled"]):
+            continue
+        keys = stagger_keys(rng, job, False)
+        if keys is None:
+            continue
+        job.update(keys)
+        job["comment"] += " stagger M %d" % keys["folds"]
+
+
 def draw_cfg(rng):
     return {
         "rd_lat": pick(rng, [(2, rng.randint(1, 8)), (3, rng.randint(9, 120)),
@@ -755,6 +864,8 @@ def draw_case(seed, profile):
         draw_two_d(estimator_rng, job)
     blank_rng = random.Random("%s:%d:blank" % (profile, seed))
     draw_blanking(blank_rng, jobs, slots, wrap_job, faults)
+    stagger_rng = random.Random("%s:%d:stagger" % (profile, seed))
+    draw_stagger(stagger_rng, jobs, faults)
     steps, changes = draw_steps(rng, count, faults)
     slow = stress_clutter(clutter_rng, cfg, jobs, steps)
     return {

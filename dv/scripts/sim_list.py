@@ -15,7 +15,7 @@ from pathlib import Path
 
 # Name patterns of the cases that must run from X
 REQUIRED = re.compile(r"^(rst_|err_|cm_reset_|cm_err_|cm_abort_|cfg_|bl_err_|bl_abort_|bl_reset_"
-                      r"|bl_config)|config|abort|watchdog|reset")
+                      r"|bl_config|st_err_)|config|abort|watchdog|reset")
 
 ESTIMATORS = ("CA", "GO", "SO", "WCA", "CC", "OS", "CMLD", "OS2D", "CMLD2D")
 CLUTTER_MODES = ("OFF", "INIT", "LEARN", "DETECT", "ALONE")
