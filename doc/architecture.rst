@@ -30,7 +30,9 @@ Units
                    | |              \          \                 |        v           |   |   |
                    | |               \          +------------------> decide -> peak   |   |   |
                    | |                \--> os -------------------|----^         |     |   |   |
-                   | |                                           +-----> gather <+----+   |   |
+                   | |                                           |        dres <--+     |   |   |
+                   | |                                           |         |      |     |   |   |
+                   | |                                           +-----> gather <-+-----+   |   |
                    | +--- column flags --- intf ------------------------- mask -----------+   |
                    |                        ^                                                 |
                    +--------------------- integ <--- cube beats (ID0)                         |
@@ -371,6 +373,112 @@ table indices assume one window shape for every cell.
 
 The flags cost 2 Kbit of registers and the sums 80 Kbit (128 Kbit of macro).
 With IMODE Off none of this changes a cycle of the job.
+
+
+Doppler ambiguity resolution
+============================
+
+With staggered chirp timing each look has its own chirp period, so a fast
+target folds into a different Doppler bin in each look. A look-0 bin d0 only
+says that the unwrapped position is u = d0 + m*D for some fold m, and look l
+then sees the target near ``u*rho[l] mod D``. Stagger mode finds m by pairing
+each look-0 detection with the other looks' detections at the same range. The
+ratio includes the carrier frequency as well as the chirp period, because the
+looks are frequency diverse. At 77 GHz with carriers 1 GHz apart a fold-4
+target lands 17 bins away from a prediction that ignores the carrier, which
+resolved it at fold 5 (review finding 30).
+
+The scan does not change. Every look already makes its own decision in
+decide, so stagger mode only switches off fusion and lets each look's
+decision stand. winsum hands peak the raw words of every look in rows d-1, d
+and d+1 beside the fused stream, and peak runs one compare lane a look, each
+with its own decision history for the tie rule and its own blanked columns. In
+stagger mode the fused stream carries look 0's word alone, so the existing lane
+becomes look 0's lane and the offsets and SNR come from look 0 without a second
+copy of that logic. Every detection of any look goes to anm_dres instead of
+gather.
+
+Tables
+------
+
+dres keeps look-0 detections in a list in scan order, one single-port RAM of
+4,096 entries, each with d0, r, the offsets, SNR, MASK, BLANK and the look-0
+CUT. An entry beyond the cap is dropped with OVF, as outside stagger mode, so
+the cap keeps the same detections in both modes (review finding 29). An earlier
+plan kept every look in per-range slots and wrote records in range order, which
+gave four records at most per range and, with a cap of 1, kept (200, 5) instead
+of the first detection in scan order at (10, 300) (review findings 28 and 29).
+
+The other looks go into match tables of eight slots per range and look. Up to
+three looks insert in one cycle, so each look has its own RAMs, and the slot
+counts sit in registers that job_clear resets, so an insert is a single write
+with no read. A detection's bin and map word are written at address
+{r, slot} of two single-port RAMs of the look. A ninth detection at one range
+is dropped and sets TOVF. It costs a partner, never a record, because only
+look-0 detections make records.
+
+The plan banked the slots by r mod 3, so that ranges r-1, r and r+1 came out
+of three RAMs in one cycle, with a bank word of eight bins written one slot at
+a time through a write mask. Only the register-file macros have a write mask,
+and eighteen of them could not be routed: every utilization and halo we tried
+left more than a thousand spacing faults on M4 at their pin edges. The
+resolve pass therefore reads the candidates one at a time, for all looks at
+once, which costs up to 24 cycles an entry. That is still well under the
+50 cycles or more that gather spends on each two-look record, and the tables
+now sit in the same 2048 x 39 macros as the list.
+
+Fold constants and the resolve pass
+-----------------------------------
+
+Positions are integers in units of 2^-16 bin modulo D*2^16, so the model can be
+bit-exact. At job start dres forms ``S_l = D*rho[l] mod D`` and the constants
+``K_l(m) = m*S_l mod D`` for m up to 2M by repeated addition, one addition a
+cycle, and takes ``K_l(-m)`` as the complement. The constants also decide the
+config check for aliasing: ``K_l(m1) - K_l(m2) = K_l(m1 - m2)``, so two
+hypotheses can be told apart exactly when their difference h has
+``K_l(h)`` more than 2*tau from 0 in some look. With rho[1] = 9/8 and D = 256,
+K_1(8) = 0, so M = 7 would tie m = 5 with m = -3 (review finding 31). The
+check takes 16 cycles, so a stagger job reaches its config verdict 16 cycles
+later than other jobs.
+
+The resolve pass runs once the scan's last cell has left peak. For each list
+entry it reads the candidates of ranges r-1, r and r+1 in table order, forms
+``d0*rho[l] mod D`` once, with an 8 x 18-bit multiply and a reduction by
+compares, and then tests one hypothesis a cycle for all looks at once, adding K_l(m) and measuring the circular distance to each of the 24
+candidates of a look. A registered tree picks the smallest error and its
+candidate, the look errors are added, and the hypothesis counts as accepted
+when every taking-part look is within tau. The best hypothesis replaces the
+kept one only on a strictly smaller score, and the hypotheses go in the order
+0, 1, -1, 2, -2 and so on, so ties go to the smaller |m| and then to m >= 0.
+
+Two targets at one range whose look-1 bins sit one hypothesis step apart can
+both match either cell. With rho = 17/16 and tau = 1, targets at u = 50.4 and
+65 gave the first one two accepted folds, and it was reported resolved at the
+wrong one (review finding 27). Candidates are therefore not assigned
+exclusively, and a record is RESOLVED only with exactly one accepted
+hypothesis. With two or more it is AMBIGUOUS, still with the best fold, and it
+reports how many were accepted.
+
+Records after the scan
+----------------------
+
+Records now leave after the scan, in list order. dres starts an entry only
+while gather's detection queue has room, and the entry reaches gather well
+inside the margin that ``det_room`` keeps for the scan pipeline. During the
+scan dres sends gather nothing, so ``det_room`` stays high and never holds the
+scan. After it, dres waits only on gather, which drains through its own read
+and write clients, so the chain stays free of deadlock. A two-look record costs
+gather about 50 cycles of AXI traffic, against the larger of 2M+1 and the
+candidate count, plus a few cycles, an entry in dres, so gather sets the
+pace. 4,096 two-look records take
+about 200,000 cycles, under 3% of the frame.
+
+Fused power means nothing across staggered looks, so the record carries the
+resolution state, the fold, the number of accepted hypotheses and each other
+look's matched bin, range step and map word in the fused-power fields. Each
+look's snapshot comes from its matched cell, so a later angle estimate sees the
+target in every look. A record that is not RESOLVED or AMBIGUOUS takes every
+snapshot at (d0, r).
 
 
 Flow control and deadlock

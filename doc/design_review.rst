@@ -10,7 +10,8 @@ or the specification and the test or run that covers it. Rows 1 to 12 come from
 the plan review, rows 13 to 16 from the second review, and rows 17 to 21 from
 the review of the clutter map and two-dimensional OS plans, which a reviewer
 with no part in them worked through where they meet the released design. Rows
-22 to 26 come from the same kind of review of the interference blanking plan.
+22 to 26 come from the same kind of review of the interference blanking plan,
+and rows 27 to 31 from that of the Doppler ambiguity resolution plan.
 The last column names the test, measurement or proof that covers each row, and
 all of them run in CI.
 
@@ -294,3 +295,59 @@ all of them run in CI.
        level.
      - Top-level case bl_cmap_init_detect (an Init frame with blanking, then
        Detect frames); test-cmap; the cmap checker
+
+   * - 27
+     - Ghost folds in stagger mode. With rho = 17/16 and tau = 1, targets at
+       u = 50.4 and 65 at one range gave the first one two accepted folds,
+       m = 0 at error 0.875 on its own look-1 bin and m = 1 at 0.125 on the
+       other target's, and it was reported resolved at the wrong fold.
+     - High
+     - A record is RESOLVED only when exactly one hypothesis is accepted,
+       AMBIGUOUS with two or more, and it gives the number accepted.
+     - Top-level case st_ghost_pair against the model; the model test of
+       this case; test-dres (every state); the dres cover points of each
+       state
+
+   * - 28
+     - Four slots a look and range capped a stagger frame at 4R records, so
+       eight targets at one range gave four records with no overflow flag,
+       and 4,096 records could never be reached.
+     - High
+     - Look-0 detections go into a list in scan order up to the cap. The
+       other looks keep eight slots a range, and a ninth costs a partner
+       (TOVF), never a record.
+     - Top-level cases st_cap_many (the cap reached with many detections at
+       one range) and st_table_overflow (nine and more look-1 detections at
+       one range); proof formal-dres (the list holds exactly the look-0
+       detections up to the cap, no slot is written twice)
+
+   * - 29
+     - Stagger records left in range order, so with a cap of 1 the cap kept
+       the detection at (200, 5) instead of the first one in scan order at
+       (10, 300).
+     - High
+     - Records leave in the scan order of the look-0 list.
+     - Top-level cases st_cap_one and st_cap_small against the model; the
+       dres checker (records in list order); proof formal-dres
+
+   * - 30
+     - rho was defined as T[l]/T[0], but the looks are frequency diverse and
+       a bin scales with f*T. With carriers 1 GHz apart a fold-4 target
+       landed 17 bins from its prediction and was resolved at fold 5.
+     - High
+     - rho[l] = (f[l]*T[l]) / (f[0]*T[0]).
+     - Top-level cases st_every_fold_carriers (every fold from -M to M with
+       carriers 1 GHz apart at 77 GHz) and st_two_looks; the resolution
+       figure of make targets
+
+   * - 31
+     - Fold hypotheses alias for rational rho. With rho = 9/8 and D = 256,
+       m and m+8 predict the same bin, so a target at m = 5 tied with
+       m = -3 and was reported at the wrong sign.
+     - Medium
+     - The config check refuses a job in which two hypotheses lie within
+       2*tau of each other in every other look (SALIAS).
+     - Top-level cases st_alias_inside and st_alias_outside (just inside
+       and just outside the limit) and st_config; the model test of the
+       9/8 example; the sequencer bound checker, which recomputes SALIAS
+

@@ -1049,8 +1049,9 @@ All positions are kept in units of 2^-16 bin, modulo ``Q = D*2^16``. With
 The circular distance of two positions x and y is
 ``dist(x, y) = min((x - y) mod Q, (y - x) mod Q)``. The job fails with SALIAS
 when some h with 1 <= h <= 2M has ``dist(K_l(h), 0) <= τ*2^12`` (that is,
-2*tau) for every look l = 1 to L-1. Then hypotheses m and m+h lie within
-2*tau of each other in every other look and cannot be told apart. For
+2*tau) for every look l = 1 to min(L, 4)-1. Then hypotheses m and m+h lie
+within 2*tau of each other in every other look and cannot be told apart.
+SALIAS is never set with L < 2, which SLOOKS reports. For
 example, with rho[1] = 9/8 and D = 256, S_1 = 32 bins and K_1(8) = 0, so a
 two-look job with M = 4 or more fails. With M = 3 the closest hypotheses are
 32 bins apart in look 1, so the job passes at any tau. The check runs with every SMODE job, so a stagger job reaches its
@@ -1337,7 +1338,7 @@ With SMODE = 1 the fold constants of `Fold constants`_ take T\ :sub:`k` = 16
 cycles before the verdict of the config check, and they are added to
 T\ :sub:`copy`. E then includes the resolve pass, which starts when the
 frame's last cell has left the filter and ends within
-T\ :sub:`res` = N\ :sub:`0` (2M + 8) + 32 cycles, N\ :sub:`0` being the
+T\ :sub:`res` = N\ :sub:`0` (2M + 32) + 32 cycles, N\ :sub:`0` being the
 length of the look-0 list, not counting the cycles in which gather has no
 room for a record.
 

@@ -347,6 +347,57 @@ feature of the interface specification. Every case also runs every checker in
      -
      - c_error_pass1, c_error_between, c_error_pass2, c_error_mask_write,
        c_abort_*, c_timeout_*
+   * - Stagger mode: resolution with two, three and four looks, every fold,
+       offset carriers (review finding 30), M = 0, range walk and Doppler
+       wrap
+     - st_two_looks, st_three_looks, st_four_looks, st_every_fold_carriers
+       (every fold from -7 to 7 with carriers 1 GHz apart), st_fold_zero,
+       st_walk (look 1 at r-1 and r+1), st_wrap (bins near 0 and D-1),
+       st_filter_off
+     - test-dres
+     -
+     - c_st_done, c_st_resolved, c_resolved, c_fold_positive,
+       c_fold_negative, c_step_minus, c_step_plus, c_st_all_matched
+   * - Ghost folds (finding 27)
+     - st_ghost_pair (two targets at one range a hypothesis step apart in
+       look 1, both AMBIGUOUS)
+     - test-dres
+     -
+     - c_st_ambiguous, c_ambiguous, c_st_unresolved, c_unresolved
+   * - List and match tables at their limits (findings 28 and 29)
+     - st_cap_one, st_cap_small (cap 1 and 3 keep the first look-0
+       detections in scan order), st_cap_many (the cap reached with many
+       detections at one range), st_table_overflow (nine and more look-1
+       detections at one range)
+     - test-dres
+     - formal-dres
+     - c_st_list_overflow, c_list_overflow, c_st_table_overflow,
+       c_table_overflow
+   * - Per-look filter lanes, blanking and the clutter map in stagger mode
+     - st_lane_rules (tie rule and blanked neighbours on look 1),
+       st_blank_look (a look blanked at the target's column does not take
+       part), st_cmap_detect (clutter map in Detect)
+     - test-winsum
+     -
+     - c_look_only, c_lane_blank_left_out, c_lane_tie_suppressed,
+       c_look_blanked
+   * - Stagger config checks and job sequences (finding 31)
+     - st_config (SLOOKS, SPOOL, FUSE_K unused), st_alias_inside,
+       st_alias_outside (just inside and outside the aliasing limit),
+       st_after_normal, st_before_normal
+     - test-regs
+     - formal-ctl
+     - c_cfg_slooks, c_cfg_spool, c_cfg_salias, c_alias
+   * - Errors, abort, watchdog and reset during the scan and the resolve
+       pass
+     - st_err_snap_read (SLVERR on a snapshot read of the resolve-pass
+       output), st_err_record_write (DECERR on a record write),
+       st_abort_scan, st_abort_resolve, st_watchdog_resolve, st_reset_scan,
+       st_reset_resolve (each followed by a stagger job that ends DONE and
+       is compared)
+     - test-dres, test-gather
+     - formal-ctl
+     -
 
 The random seeds are drawn by ``dv/model/gen_random.py`` from the seed lists in
 ``dv/tests/cases/random``. Each seed is a whole case of several jobs queued back
@@ -552,6 +603,32 @@ c_blank_pooled_suppressed              A pooled cell in a column with a blanked
 c_blank_neighbour_differs              A declared cell with the filter on whose
                                        left neighbour column has another set
 c_blank_record                         A record with a non-zero BLANK field
+c_cfg_slooks, c_cfg_spool,             A CONFIG job end with that CFG_ERR bit
+c_cfg_salias
+c_st_done                              A stagger job that ends DONE
+c_st_resolved, c_st_ambiguous,         A stagger record sent to gather in that
+c_st_unresolved                        state
+c_st_all_matched                       A four-look record with every other look
+                                       matched
+c_st_list_overflow,                    A stagger job that ends DONE with OVF, or
+c_st_table_overflow                    with TOVF
+=====================================  ==========================================
+
+The resolve unit's checker (``rtl/checkers/anm_dres_chk.sv``) carries the cover
+points of the resolve pass, which ``make coverage`` also requires.
+
+=====================================  ==========================================
+Cover point                            Hit when
+=====================================  ==========================================
+c_resolved, c_ambiguous, c_unresolved  An entry resolved in that state
+c_fold_positive, c_fold_negative       A RESOLVED or AMBIGUOUS entry with a
+                                       positive or a negative fold
+c_step_minus, c_step_plus              A matched cell at range step -1 or +1
+c_look_blanked                         An entry with a look that does not take
+                                       part because its column is blanked
+c_table_overflow, c_list_overflow      A ninth detection at one range, a
+                                       look-0 detection beyond the cap
+c_alias                                A SALIAS verdict
 =====================================  ==========================================
 
 EXOKAY, which the block treats as an error too, is injected by err_exokay and

@@ -13,7 +13,8 @@ from summarize import read_known_issues
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)\s*$")
 # Checkers whose cover points are the test plan's
 COVER_FILES = ("rtl/checkers/anm_cover_chk.sv", "rtl/checkers/anm_cmap_chk.sv",
-               "rtl/checkers/anm_os_chk.sv", "rtl/checkers/anm_blank_cover_chk.sv")
+               "rtl/checkers/anm_os_chk.sv", "rtl/checkers/anm_blank_cover_chk.sv",
+               "rtl/checkers/anm_dres_chk.sv")
 BRANCH_KINDS = {"if", "else", "cond_then", "cond_else"}
 
 
