@@ -8,7 +8,7 @@
 EQCHECK ?= eqcheck
 # Largest first, so that the long runs start early
 PNR_UNITS ?= anm_winsum anm_decide anm_os anm_rowbuf anm_cmap anm_regs anm_axi_rd anm_peak \
-             anm_axi_wr anm_gather anm_intf anm_integ anm_ctl
+             anm_axi_wr anm_gather anm_intf anm_dres anm_integ anm_ctl
 PNR_JOBS ?= 2
 PNR_CORES ?= 3
 PNR_EQ_WALL_S ?= 1800

@@ -8,7 +8,7 @@ SYNTH_RTL_F ?= rtl/anm_cfar.f
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_PERIOD_PS := 3125
 SYNTH_UNITS := anm_regs anm_ctl anm_axi_rd anm_axi_wr anm_integ anm_rowbuf \
-               anm_winsum anm_os anm_decide anm_peak anm_gather anm_cmap anm_intf
+               anm_winsum anm_os anm_decide anm_peak anm_gather anm_cmap anm_intf anm_dres
 
 # Reduced-size top for layout
 SYNTH_SMALL_PARAMS := MAX_RANGE=64 MAX_DOPPLER=16
