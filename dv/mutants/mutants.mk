@@ -6,15 +6,16 @@ MUTANT_LIMIT ?= 1200
 MUTANT_CI_UNITS := $(shell cat dv/mutants/ci_units.txt 2>/dev/null)
 
 # Top-level case sets that catch faults in units without a testbench of their own
-MTEST_CTL := ca_config_error ca_back_to_back err_abort_mid_frame ca_range_stride cm_config cm_abort_watchdog cfg_est_fuse est2d_k_limits bl_config bl_abs_one_look bl_after_off_slow_acks
+MTEST_CTL := ca_config_error ca_back_to_back err_abort_mid_frame ca_range_stride cm_config cm_abort_watchdog cfg_est_fuse est2d_k_limits bl_config bl_abs_one_look bl_after_off_slow_acks st_config st_abort_resolve
 MTEST_AXI_WR := ca_two_look ca_snapshot_4k ca_range_edges cm_cross_4k cm_looks_ranges cm_err_writes
 MTEST_ROWBUF := ca_doppler_shapes ca_two_look ca_doppler_wrap ca_one_row cm_modes_shift cm_throughput_detect bl_abs_two_looks
-MTEST_GATHER := ca_write_backpressure ca_cap_overflow ca_snapshot_4k
+MTEST_GATHER := ca_write_backpressure ca_cap_overflow ca_snapshot_4k st_two_looks st_err_snap_read
 MTEST_INTEG := ca_two_look ca_saturating_map bl_abs_one_look
-MTEST_DECIDE := ca_two_look est_go_so est_wca est_pooled cm_pooled cm_cc_alone cm_tc_limits est2d_looks_fusion bl_neighbours_two_looks bl_fuse_and_or
-MTEST_PEAK := ca_doppler_shapes ca_saturated_run ca_one_row ca_filter_off_slope
+MTEST_DECIDE := ca_two_look est_go_so est_wca est_pooled cm_pooled cm_cc_alone cm_tc_limits est2d_looks_fusion bl_neighbours_two_looks bl_fuse_and_or st_two_looks
+MTEST_PEAK := ca_doppler_shapes ca_saturated_run ca_one_row ca_filter_off_slope st_lane_rules st_four_looks
 MTEST_CMAP := cm_modes_shift cm_looks_ranges cm_pooled cm_tc_limits cm_cross_4k cm_err_reads cm_err_writes cm_abort_watchdog
 MTEST_INTF := bl_abs_two_looks bl_cross_two_looks bl_back_to_back bl_err_mask_write bl_all_columns
+MTEST_DRES := st_two_looks st_ghost_pair st_table_overflow st_cap_one st_walk st_blank_look st_alias_outside st_abort_resolve
 
 # $(call mutant_cases,NAMES): run the cases one after another and fail at the
 # first one that does not pass. MUTANT_FIRST (set per row by run.py) names
@@ -25,7 +26,7 @@ mutant_cases = for name in $(call mutant_order,$(1)); do \
 	$(PYTHON) dv/scripts/summarize.py --runs $(TOP_OUT) $$name || exit 1; \
 	done
 
-.PHONY: mutants mutants-ci mutants-measure mtest-ctl mtest-axi_wr mtest-rowbuf mtest-gather mtest-integ mtest-decide mtest-peak mtest-cmap mtest-intf
+.PHONY: mutants mutants-ci mutants-measure mtest-ctl mtest-axi_wr mtest-rowbuf mtest-gather mtest-integ mtest-decide mtest-peak mtest-cmap mtest-intf mtest-dres
 
 mtest-ctl:
 	$(call mutant_cases,$(MTEST_CTL))
@@ -49,6 +50,9 @@ mtest-cmap:
 mtest-intf:
 	$(MAKE) --no-print-directory test-intf
 	$(call mutant_cases,$(MTEST_INTF))
+mtest-dres:
+	$(MAKE) --no-print-directory test-dres
+	$(call mutant_cases,$(MTEST_DRES))
 
 # The case sets of the targets above, read by run.py --measure
 .PHONY: mutant-cases
@@ -62,6 +66,7 @@ mutant-cases:
 	@echo "mtest-peak: $(MTEST_PEAK)"
 	@echo "mtest-cmap: $(MTEST_CMAP)"
 	@echo "mtest-intf: $(MTEST_INTF)"
+	@echo "mtest-dres: $(MTEST_DRES)"
 
 # Equivalence proof of one surviving row: make mutant-equiv ID=Mnn
 .PHONY: mutant-equiv
