@@ -116,8 +116,6 @@ module anm_dres #(
   localparam [FRONT_W-1:0] FRONT_LIMIT = 2'd2;
 
   // Cycles from the frame's last cell until the inserts have landed
-  localparam SETTLE_W = 2;
-  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 2'd3;
 
   // Resolve pass states
   localparam PASS_W = 3;
@@ -199,7 +197,6 @@ module anm_dres #(
 
   // Resolve pass control
   reg [PASS_W-1:0] pass_reg;
-  reg [SETTLE_W-1:0] settle_reg;
   reg [`ANM_RECCNT_W-1:0] entry_reg;
   reg [HYP_W-1:0] gap_reg;
   reg [FLIGHT_W-1:0] flight_reg;
@@ -218,22 +215,19 @@ module anm_dres #(
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      pass_reg   <= PASS_SCAN;
-      settle_reg <= {SETTLE_W{1'b0}};
+      pass_reg <= PASS_SCAN;
     end else if (unwind) begin
       pass_reg <= PASS_DONE;
     end else begin
       case (pass_reg)
         PASS_SCAN: begin
           if (smode_reg && pk_frame_end) begin
-            pass_reg   <= PASS_SETTLE;
-            settle_reg <= SETTLE_CYCLES;
+            pass_reg <= PASS_SETTLE;
           end
         end
+        // The frame's last cell is in the insert stages from the next cycle
         PASS_SETTLE: begin
-          if (settle_reg != {SETTLE_W{1'b0}}) begin
-            settle_reg <= settle_reg - 1'b1;
-          end else if (!store_busy) begin
+          if (!store_busy) begin
             pass_reg <= PASS_ISSUE;
           end
         end

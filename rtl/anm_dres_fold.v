@@ -58,10 +58,14 @@ module anm_dres_fold #(
   always @(posedge clk) begin
     if (!rst_n) begin
       smode_reg <= 1'b0;
-      looks_reg <= {`ANM_NLOOK_W{1'b0}};
-      folds_reg <= {`ANM_FOLDS_W{1'b0}};
     end else if (job_clear) begin
       smode_reg <= job_cfg[`ANM_JOB_ST_MODE] && other_looks;
+    end
+  end
+
+  // Read only while smode_reg is set, so they need no reset
+  always @(posedge clk) begin
+    if (job_clear) begin
       looks_reg <= job_cfg[`ANM_JOB_LOOKS];
       folds_reg <= job_cfg[`ANM_JOB_ST_FOLDS];
     end
