@@ -1,0 +1,46 @@
+# List and match tables of the resolve store at MAX_RANGE 8, MAX_DOPPLER 9
+# (so that one range can see a ninth detection), MAX_CAP 4 and the unit's
+# 109-bit list entry. Jobs take any cap of 1 to 4 and any R of 3 to 8, and
+# detections of any set of looks arrive in scan order at most one cell a
+# cycle. job_clear and reset come at any time, and list, count, fetch and
+# CUT reads are free. prove: k-induction of depth 2, unbounded. The reach
+# tasks expect their goal to fail within 24 and 40 cycles: a job started
+# with inserts in flight fills its list to CAP = 4, drops a look-0
+# detection and reads entry 3 back, and look 3 fills the eight slots of a
+# range and drops a ninth detection there. reach_table maps the count
+# memories before the AIGER export, because the trace conversion of abc
+# fails on unmapped memories.
+
+[tasks]
+prove
+reach_list
+reach_table
+
+[options]
+prove: mode prove
+prove: depth 2
+reach_list: mode bmc
+reach_list: depth 24
+reach_list: expect fail
+reach_table: mode bmc
+reach_table: depth 40
+reach_table: expect fail
+timeout 600
+
+[engines]
+prove: smtbmc yices
+reach_list: abc bmc3
+reach_table: abc bmc3
+
+[script]
+prove: read_slang -I rtl anm_ram_sp_flat.v rtl/anm_dres_store.v anm_dres_store_formal.sv --top anm_dres_store_formal -G REACH=0
+reach_list: read_slang -I rtl anm_ram_sp_flat.v rtl/anm_dres_store.v anm_dres_store_formal.sv --top anm_dres_store_formal -G REACH=1
+reach_table: read_slang -I rtl anm_ram_sp_flat.v rtl/anm_dres_store.v anm_dres_store_formal.sv --top anm_dres_store_formal -G REACH=2
+prep -top anm_dres_store_formal
+reach_table: memory_map
+
+[files]
+rtl/anm_defs.vh rtl/anm_defs.vh
+rtl/anm_dres_store.v rtl/anm_dres_store.v
+anm_ram_sp_flat.v dv/formal/dres/anm_ram_sp_flat.v
+anm_dres_store_formal.sv dv/formal/dres/anm_dres_store_formal.sv
