@@ -692,7 +692,7 @@ Verification
 
 The block is checked from the specification by a transaction-level model that
 generates every top-level case and its expected memory image, by unit
-testbenches for regs, axi_rd, axi_wr, winsum, os, gather, cmap and intf, by bound checkers that run
+testbenches for regs, axi_rd, axi_wr, winsum, os, gather, cmap, intf and dres, by bound checkers that run
 in every simulation, and by the proofs below. How the cases map onto the
 features is in ``doc/verification_plan.rst``.
 
@@ -737,7 +737,9 @@ simulator checks it at full size.
      - Every job ends within the bound of the interface specification
        (section Job-end bound), for DONE, CONFIG, BUS, ABORTED and TIMEOUT,
        with blanking on or off (two passes, column tests that end within
-       T\ :sub:`test` of the last map row ack of pass 1)
+       T\ :sub:`test` of the last map row ack of pass 1) and stagger mode on
+       or off (the fold check ends 16 cycles after job_clear with a free
+       SALIAS verdict, and the resolve unit's idle is a free input)
      - Unbounded, k-induction of depth 4 (depth 3 for DONE)
      - MAX_RANGE 4, MAX_DOPPLER 3, copy of 32 and 81 entries, free clutter
        mode, shift and bases, C = 2, A = 4, E = 4 and a drain of 4 cycles;
@@ -757,6 +759,17 @@ simulator checks it at full size.
      - Unbounded, k-induction of depth 3
      - 9 slots (Tr up to 3, Gr up to 1), 3-bit values
      - 22 s
+   * - formal-dres
+     - The look-0 list holds exactly the first min(N0, CAP) look-0
+       detections in scan order, with OVF set exactly when one was dropped,
+       every insert of a look at a range takes the next slot, no slot is
+       written twice in a job, and a ninth insert writes nothing and sets TOVF
+     - Unbounded, k-induction of depth 2
+     - The match tables and list of dres at MAX_RANGE 8, MAX_DOPPLER 9,
+       MAX_CAP 4, any cap and R from 3, inserts of any looks in scan order,
+       clear and reset at any time; the reach checks fill the list past the
+       cap and one range past eight
+     - 47 s
    * - formal-os (select)
      - The Doppler sort feeding the select gives n, k' and the k'-th smallest
        of the union by counting (rank), and the sum of the k' smallest (sum);
