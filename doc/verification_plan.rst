@@ -695,6 +695,15 @@ M56-M67    Lines new or changed for interference blanking (6 control in
            were late, and is killed by ``bl_after_off_slow_acks``, added for
            it. M64 is proved equivalent, since the tap of the blank delay line
            it changes is not read.
+M68-M81    Lines new or changed for stagger mode (7 control in dres and
+           ctl, 7 datapath in the fold and hypothesis parts of dres, winsum
+           and peak), ``--changed-since`` the revision of release 1.3 with
+           seed 1.4. M72 and M76 survived their first run and showed lines
+           that did nothing: a three-cycle settle count before the resolve
+           pass, which the wait for the insert stages already covers, and
+           the reset of two job values of the fold unit, which nothing
+           reads before a job loads them. Both were removed from the RTL,
+           so their lines and rows left the table. The other 12 are killed.
 =========  ==============================================================
 
 A row that survives must be waived with its reason or proved equivalent by

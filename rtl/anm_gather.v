@@ -73,8 +73,11 @@ module anm_gather (
   localparam MATCH_STEP_W = MATCH_LOOKS * `ANM_STEP_W;
   localparam STAGGER_W = `ANM_ST_STATE_W + `ANM_FOLD_W + `ANM_NACC_W + MATCH_LOOKS + MATCH_D_W +
                          MATCH_STEP_W;
+  // The stagger fields share the bits of the fused power, which a stagger
+  // record does not carry, so an entry fits four register-file columns
+  localparam VARIANT_W = (STAGGER_W > `ANM_FUSED_W) ? STAGGER_W : `ANM_FUSED_W;
   localparam DET_W = `ANM_DOPPLER_W + `ANM_RANGE_W + 2 * `ANM_MAX_LOOKS + `ANM_NLOOK_W + `ANM_SNR_W +
-                     2 + `ANM_FUSED_W + 2 * `ANM_OFFSET_W + `ANM_LOOK_BUS_W + STAGGER_W;
+                     2 + 2 * `ANM_OFFSET_W + `ANM_LOOK_BUS_W + VARIANT_W;
   localparam DET_COL_LSB = DET_W - `ANM_DOPPLER_W - `ANM_RANGE_W;
   localparam DET_MATCHED_LSB = MATCH_D_W + MATCH_STEP_W;
   localparam REC_MATCH_LSB = 3 * `ANM_WORD_W;
@@ -132,6 +135,11 @@ module anm_gather (
   // det_room keeps the queue from filling, and the checker asserts it
   wire detq_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [STAGGER_W-1:0] stagger_in = {
+    pk_state, pk_fold, pk_nacc, pk_matched, pk_match_d, pk_match_step
+  };
+  wire [VARIANT_W-1:0] variant_in = stagger_reg ? {{(VARIANT_W - STAGGER_W) {1'b0}}, stagger_in} :
+                                                  {{(VARIANT_W - `ANM_FUSED_W) {1'b0}}, pk_fp};
   wire [DET_W-1:0] detq_in_data = {
     pk_row,
     pk_col,
@@ -141,16 +149,10 @@ module anm_gather (
     pk_snr,
     pk_noise_zero,
     pk_cut_zero,
-    pk_fp,
     pk_roff,
     pk_doff,
     pk_cut,
-    pk_state,
-    pk_fold,
-    pk_nacc,
-    pk_matched,
-    pk_match_d,
-    pk_match_step
+    variant_in
   };
   wire detq_out_valid;
   wire detq_out_ready;
@@ -401,6 +403,7 @@ module anm_gather (
   wire rec_noise_zero;
   wire rec_cut_zero;
   wire [`ANM_FUSED_W-1:0] rec_fp;
+  wire [VARIANT_W-1:0] rec_variant;
   wire [`ANM_OFFSET_W-1:0] rec_roff;
   wire [`ANM_OFFSET_W-1:0] rec_doff;
   wire [`ANM_LOOK_BUS_W-1:0] rec_cut;
@@ -410,9 +413,11 @@ module anm_gather (
   wire [MATCH_LOOKS-1:0] rec_matched;
   wire [MATCH_D_W-1:0] rec_match_d;
   wire [MATCH_STEP_W-1:0] rec_match_step;
-  assign {rec_row, rec_col, rec_blank, rec_mask, rec_npart, rec_snr, rec_noise_zero, rec_cut_zero, rec_fp,
-          rec_roff, rec_doff, rec_cut, rec_state, rec_fold, rec_nacc, rec_matched, rec_match_d,
-          rec_match_step} = recq_out_data;
+  assign {rec_row, rec_col, rec_blank, rec_mask, rec_npart, rec_snr, rec_noise_zero, rec_cut_zero,
+          rec_roff, rec_doff, rec_cut, rec_variant} = recq_out_data;
+  assign rec_fp = rec_variant[`ANM_FUSED_W-1:0];
+  assign {rec_state, rec_fold, rec_nacc, rec_matched, rec_match_d, rec_match_step} =
+      rec_variant[STAGGER_W-1:0];
 
   reg [`ANM_MAX_LOOKS-1:0] look_used;
   reg [`ANM_DATA_W-1:0] record;
