@@ -45,14 +45,18 @@ export PLACE_DENSITY ?= 0.60
 # faults at two of them. At 35% it routed them clean until the record grew its
 # BLANK field, after which 405 faults were left at one macro edge. At 30% two
 # end-of-line faults on M5 were left, at 25% and at 30% with a halo of 5 um the
-# macro edge faults came back, and at 31% it routes clean. anm_ctl is small but
-# takes the whole job word, about 1,600 pins, which do not fit around a
-# square core at 40%.
+# macro edge faults came back, and at 31% it routed clean. When the stagger
+# fields widened its logic, 31% left 378 faults, and 24% to 35%, other halos
+# and an aspect ratio of 0.6 all left faults too. At 31% with a placement
+# density of 0.45, which spreads the cells away from the macro pins, it routes
+# clean. anm_ctl is small but takes the whole job word, about 1,600 pins,
+# which do not fit around a square core at 40%.
 ifeq ($(DESIGN_NAME),anm_regs)
   export CORE_UTILIZATION = 30
 endif
 ifeq ($(DESIGN_NAME),anm_gather)
   export CORE_UTILIZATION = 31
+  export PLACE_DENSITY = 0.45
 endif
 ifeq ($(DESIGN_NAME),anm_ctl)
   export CORE_UTILIZATION = 20
@@ -62,6 +66,12 @@ endif
 # picoseconds off the hold slack that repair saw at global routing, which
 # left the BC corner of anm_peak at -0.4 ps
 export HOLD_SLACK_MARGIN = 10
+
+# anm_dres kept -2.5 ps of hold at the fast corner after detailed routing
+# with the 10 ps margin, so its repair aims higher
+ifeq ($(DESIGN_NAME),anm_dres)
+  export HOLD_SLACK_MARGIN = 20
+endif
 
 # The reset fans out to every control register and is buffered only at
 # placement, so the floorplan repair leaves it untimed
