@@ -726,8 +726,9 @@ def draw_stagger(rng, jobs, faults):
             if keys is None:
                 continue
             job.update(keys)
-            if aliased(job["doppler"], keys["rho"][:max(job["looks"] - 1, 0)],
-                       keys["folds"], keys["tau"]):
+            # SALIAS is judged only with two or more looks
+            if job["looks"] >= 2 and aliased(job["doppler"], keys["rho"][:job["looks"] - 1],
+                                             keys["folds"], keys["tau"]):
                 bits |= 1 << am.CFGERR_SALIAS
             # A job that fails FUSE without stagger passes it now
             faults[index] = bits
