@@ -394,7 +394,8 @@ feature of the interface specification. Every case also runs every checker in
        output), st_err_record_write (DECERR on a record write),
        st_abort_scan, st_abort_resolve, st_watchdog_resolve, st_reset_scan,
        st_reset_resolve (each followed by a stagger job that ends DONE and
-       is compared)
+       is compared), st_abort_watchdog_fold (an ABORT and a watchdog expiry
+       while a job waits for its fold check)
      - test-dres, test-gather
      - formal-ctl
      -
