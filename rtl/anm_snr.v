@@ -177,9 +177,11 @@ module anm_snr (
 
   reg [`ANM_SNR_W-1:0] code;
   always @(*) begin
-    if (cut_zero_now || count_zero_now) begin
+    if (cut_zero_now) begin
       code = `ANM_SNR_MIN;
-    end else if (noise_zero_now) begin
+    end else if (noise_zero_now || count_zero_now) begin
+      // A cell with no training cells left (all blanked, declared by the
+      // clutter test alone) has no noise either
       code = `ANM_SNR_MAX;
     end else if (rounded > CODE_MAX) begin
       code = `ANM_SNR_MAX;
