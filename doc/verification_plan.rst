@@ -705,6 +705,11 @@ M68-M81    Lines new or changed for stagger mode (7 control in dres and
            the reset of two job values of the fold unit, which nothing
            reads before a job loads them. Both were removed from the RTL,
            so their lines and rows left the table. The other 12 are killed.
+           The stagger changes moved or rewrote the lines of eight earlier
+           rows: M01, M12 and M61 follow their lines, M05 moves to the
+           S_CHECK compare of the new verdict signal, M19, M20 and M30 to
+           the neighbour rule that peak now shares between its lanes, and
+           M70 to the insert-busy wait that replaced its line.
 =========  ==============================================================
 
 A row that survives must be waived with its reason or proved equivalent by
