@@ -578,6 +578,10 @@ Clutter storage   FIFOs 4 x 64 x 256 bits = 64 Kbit, staging 4 x 32 x 256 bits
                   = 32 Kbit, both in 1R1W register-file macros
 Clutter widths    C 64 bits, update difference 65 bits signed, per-look test
                   24 x 48 bits, pooled test 24 x 50 bits against a 66-bit side
+Resolve tables    The look-0 list of 4,096 x 109 bits and, for each of looks 1
+                  to 3, 4,096 bins of 8 bits and map words of 32 bits: about
+                  940 Kbit in 18 single-port 2048 x 39 macros, and 6 Kbit of
+                  slot counts in flops
 ================  ===============================================================
 
 
