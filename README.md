@@ -93,7 +93,8 @@ the other looks' detections in match tables. After the scan it tests each
 look-0 detection against the fold hypotheses -M to M, with constants formed
 at job start from the job's bin ratios, and writes its record in list order
 with the fold, the state and the matched cell and snapshot of every other
-look. A job with stagger mode off runs exactly as in release 1.3. Release 1.3
+look. A job with stagger mode off runs exactly as in release 1.3, apart from
+the SNR code of a cell with no training cells left, which is fixed. Release 1.3
 added interference detection with cell blanking to release 1.2.1, which
 changed the test flow of release 1.2 (the two-dimensional OS and CMLD
 estimators) over release 1.1 (the clutter-map CFAR) and release 1.0.
@@ -107,11 +108,12 @@ one (`anm_dres`, `anm_winsum`, `anm_decide`, `anm_peak`, `anm_gather`,
 routed with no DRC violation and no negative slack at the slow and fast
 corners, each routed netlist is proved equal to its RTL, the synthesis of the
 whole design meets the clock, and the synthesized netlist passes a top-level
-case from unknown state. `make test-full` and `make test-full-frame` pass,
-and `make random-long` passes since a fix to the SNR code of a cell with no
-training cells left, which one of its seeds found (see the measured results). The fold resolution figure is below its target
-and CI on two cores takes longer than its limit, and both stand in the known
-issues. No known issue corrupts data or hangs the block.
+case from unknown state. `make test-full-frame` passes, `make test-full`
+passes apart from the fold resolution figure, and `make random-long` passes
+since a fix to the SNR code of a cell with no training cells left, which one
+of its seeds found (see the measured results). The fold resolution figure is
+below its target and CI on two cores takes longer than its limit, and both
+stand in the known issues. No known issue corrupts data or hangs the block.
 
 ## Layout
 
