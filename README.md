@@ -216,7 +216,7 @@ random read-data stalls.
 | Equivalence of each routed netlist with its RTL | `make pnr`, `make pnr-unit` | 14 of 14 proved | proved |
 | Whole design at the slow corner against 3,125 ps (948,438 cells, 300,682 um^2 with the RAM macros) | `make synth` (in `make pnr`) | worst slack +76.3 ps on the timed netlist (`anm_decide` SNR noise sum), +133 ps on the layout estimate (`anm_gather` snapshot address); release 1.3: +72.5 ps and 821,146 cells | no negative slack |
 | Synthesized full-size netlist from unknown state | `make gate` (in `make pnr`) | case ca_one_look passes (458 checks), every control output known in and after reset, 47 s | pass |
-| CI from a clean clone with an empty HOME, on two cores | `.ci/run` (`make ci`) pinned to two cores with `taskset`, with `make test-full`, the long regression and layouts running on the machine's other six cores | measured in parts for release 1.4: lint 36 s, elab 1 s, test 3,330 s, coverage 7 s and formal 273 s in one run, whose coverage step failed on two exclusions at moved lines, then `make mutants-ci` alone in 1,085 s with eight rows failing at once on moved lines; those eight rows, run again once their lines were corrected, add about 3 minutes. About 82 minutes in all, every step passing after the corrections (release 1.3: 55 min 20 s) | within 45 minutes on two cores, and about 30 minutes as the aim |
+| CI from a clean clone with an empty HOME, on two cores | `.ci/run` (`make ci`) pinned to two cores with `taskset`, with `make test-full`, the long regression and layouts running on the machine's other six cores | measured in parts for release 1.4: lint 36 s, elab 1 s, test 3,330 s, coverage 7 s and formal 273 s in one run, whose coverage step failed on two exclusions at moved lines, then `make mutants-ci` alone in 1,085 s with eight rows failing at once on moved lines; those eight rows, run again once their lines were corrected, add about 3 minutes. About 82 minutes in all (release 1.3: 55 min 20 s). The final `.ci/run` from a clean clone, on six cores, passed every step in 32 min 30 s with 8,640 s of CPU time, so two cores cannot take less than 72 minutes | within 45 minutes on two cores, and about 30 minutes as the aim |
 
 At 7.09 samples a cycle the default two-look frame of 50.3 million samples
 takes 7.1 million cycles, 22 ms at 320 MHz, against the 30 ms budget.
