@@ -39,3 +39,17 @@ MODEL_TESTS += header-check
 .PHONY: header-check
 header-check:
 	$(PYTHON) $(MODEL_DIR)/check_header.py --work $(BUILD_DIR)/header
+
+# Angle block model: unit tests and the accuracy figures. targets-angle is
+# the CI form; targets-angle-full is the release form and is not in CI.
+MODEL_TESTS += model-test-angle targets-angle
+
+.PHONY: model-test-angle targets-angle targets-angle-full
+model-test-angle:
+	$(PYTHON) -m pytest -q $(MODEL_DIR)/test_angle_model.py
+
+targets-angle:
+	$(PYTHON) $(MODEL_DIR)/angle_targets.py --count 2000 --seed 1
+
+targets-angle-full:
+	$(PYTHON) $(MODEL_DIR)/angle_targets.py --count 10000 --seed 2
