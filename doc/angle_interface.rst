@@ -309,7 +309,8 @@ ANG_BASE     [39:0]   ABASE      Base of the angle records
 ===========  =======  =========  =================================================
 
 SLOTS, DSIZE, S and RHO are used only with COMP = 1. Software sets
-S = round(2^32/(SLOTS*D)), for instance 0x00100000 for 16 slots and D = 256.
+S = round(2^32/(SLOTS*D)), for instance 0x00100000 for 16 slots and D = 256,
+and S = 0xFFFFFFFF when SLOTS*D = 1.
 
 
 Memory formats
@@ -416,8 +417,8 @@ and the sample becomes
 Slot 0 has k = 0, C = 32768 and N = 0, so it leaves the sample unchanged.
 
 As an example take d = 10, DOFF = 0, no fold, 16 slots, D = 256 and look 0.
-Then u = 40,960, S = 2^20, psi[0] = (40,960 * 65,536 * 2^20) >> 28 = 2^25, which
-is 1/128 turn, and slot 3 has k = 24, a phasor of 8.4 degrees.
+Then u = 40,960, S = 2^20, psi[0] = (40,960 * 65,536 * 2^20) >> 28 = 10 * 2^20,
+which is 10/4096 turn, and slot 3 has k = 8, a phasor of 2.8 degrees.
 
 Calibration and grid
 --------------------
@@ -560,20 +561,44 @@ angle records at or above it must be treated as invalid.
 Job-end bound
 -------------
 
-Cycles are counted from the cycle in which the job starts. A job that fails its
-config check ends in cycle T\ :sub:`chk` + 3, where T\ :sub:`chk` = 196 is the
-length of the check, always exactly. ABORTED and BUS end by cycle t + Δ + 3,
-where t is the cycle of the abort write or the error response, and TIMEOUT by
-B + Δ + 3, where Δ is the drain time of what is outstanding. A job that
-nothing stops ends DONE by cycle
+Cycles are counted from the cycle in which the job starts, cycle 0. The config
+check reads one channel entry a cycle in cycles 1 to T\ :sub:`chk`, with
+T\ :sub:`chk` = 192, and ``STATUS.CHECKING`` is high in cycles 1 to
+T\ :sub:`chk` + 2. A job that fails its config check ends in cycle
+T\ :sub:`chk` + 3 = 195, always exactly.
 
-  T\ :sub:`done` = T\ :sub:`chk` + 3 + J (R + 24 n + T\ :sub:`look` n + T\ :sub:`rec`) + W
+ABORTED and BUS end by cycle t + Δ + 4, where t is the cycle in which the
+``CTRL.ABORT`` write completes or the error response is taken on R or B, and
+TIMEOUT ends by cycle B + Δ + 4. The drain time is Δ = max(R, W, 8), where 8
+covers the units' own drain once unwinding has begun.
 
-where n is the number of looks in MASK (at most L), R the longest read
-latency of a record beat, T\ :sub:`look` = 2 Na Ne + 400 the cycles a look
-takes through the transform at most, T\ :sub:`rec` = 2 Na Ne + 200 the peak
-search, offsets and the record, and W the longest write response latency,
-counting cycles in which the peer stalls a channel as latency.
+A job that nothing stops ends DONE by cycle
+
+  T\ :sub:`done` = T\ :sub:`chk` + 3 + J ((n + 5) R + n T\ :sub:`look` + T\ :sub:`rec` + W + 32)
+
+with these terms:
+
+======================  ====================================================
+Term                    Meaning
+======================  ====================================================
+n                       Looks in MASK, at most L
+R                       Longest read latency of the job, from the cycle an
+                        AR is first offered to the cycle its last beat is
+                        taken
+W                       Longest write latency of the job, from the cycle an
+                        AW is first offered to the cycle its B is taken
+T\ :sub:`look`          2 Na Ne + 400, one look through compensation, grid
+                        and transform
+T\ :sub:`rec`           2 Na Ne + 200, power, peak search, offsets, dB and
+                        the record
+======================  ====================================================
+
+Stalls of the peer on any channel count as latency. The bound charges every
+record as if it started only once the record before it had its write response.
+Its reads then wait on AR behind at most the four records read ahead and the
+snapshot bursts of its own earlier looks, which gives the n + 5 read latencies.
+For example, four looks on a 128 x 8 grid with R = W = 200 allow 14,072 cycles
+a record.
 
 
 Where requests meet
