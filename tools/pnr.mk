@@ -8,7 +8,10 @@
 EQCHECK ?= eqcheck
 # Largest first, so that the long runs start early
 PNR_UNITS ?= anm_winsum anm_decide anm_os anm_rowbuf anm_cmap anm_regs anm_axi_rd anm_peak \
-             anm_axi_wr anm_gather anm_intf anm_dres anm_integ anm_ctl
+             anm_axi_wr anm_gather anm_intf anm_dres anm_integ anm_ctl \
+             $(PNR_ANGLE_UNITS)
+# The angle block is laid out unit by unit too, from its own file list
+PNR_ANGLE_UNITS ?= anm_angle_fft anm_angle_cal anm_angle_peak anm_angle_regs anm_angle_ctl
 PNR_JOBS ?= 2
 PNR_CORES ?= 3
 PNR_EQ_WALL_S ?= 1800
@@ -24,11 +27,11 @@ PNR_CELL_LIBS = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.li
 	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 PNR_MACRO_LIBS = $(sort $(wildcard $(PNR_LIB_DIR)/fakeram7_*.lib $(PNR_LIB_DIR)/fakeregfile_*.lib))
-PNR_SOURCES = $(shell grep -v '^[+#]' $(SYNTH_RTL_F))
+pnr_sources = $(shell grep -v '^[+#-]' $(call synth_files,$(1)))
 
-$(addprefix pnr-flow-,$(PNR_UNITS)) pnr: export TMPDIR := /tmp
+$(addprefix pnr-flow-,$(PNR_UNITS)) pnr pnr-angle: export TMPDIR := /tmp
 
-.PHONY: pnr pnr-report $(addprefix pnr-flow-,$(PNR_UNITS))
+.PHONY: pnr pnr-report pnr-unit $(addprefix pnr-flow-,$(PNR_UNITS))
 
 # Two units at a time on three cores each. A unit that fails leaves the others
 # running, and the report then fails on its missing or failed results. The
@@ -43,10 +46,20 @@ pnr:
 	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) && test $$flows -eq 0
 	# The whole design synthesized afresh, then its netlist in the gate-level run
 	$(MAKE) --no-print-directory synth
+	$(MAKE) --no-print-directory synth-angle
 	$(MAKE) --no-print-directory gate
 
 pnr-report:
 	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+
+# The angle block's units alone, then its synthesis
+.PHONY: pnr-angle
+pnr-angle:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@flows=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-flow-,$(PNR_ANGLE_UNITS)) || flows=$$?; \
+	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_ANGLE_UNITS)) && test $$flows -eq 0
+	$(MAKE) --no-print-directory synth-angle
 
 # One unit: pnr-flow-anm_integ, or pnr-unit UNIT=anm_integ
 pnr-unit: pnr-flow-$(UNIT)
@@ -58,7 +71,7 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	rm -rf $(pnr_unit_dir) && mkdir -p $(pnr_unit_dir)/eq/in $(pnr_unit_dir)/synth
 	echo "size $(or $(PNR_PARAMS_$*),full)" > $(pnr_unit_dir)/size.txt
 	# Synthesis with the stages that guide eqcheck
-	$(SYNTH) tools/synth.tcl top=$* files=$(SYNTH_RTL_F) sdc=syn/anm_cfar.sdc \
+	$(SYNTH) tools/synth.tcl top=$* files=$(call synth_files,$*) sdc=syn/anm_cfar.sdc \
 		out=$(pnr_unit_dir)/synth stages=$(pnr_unit_dir)/eq/in/stages \
 		threads=$(PNR_CORES) $(addprefix param=,$(PNR_PARAMS_$*)) \
 		> $(pnr_unit_dir)/synth/synth.log 2>&1
@@ -66,7 +79,7 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	$(SYNTH) ref --top $* $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
 		-I rtl --ignore-assertions $(addprefix -G ,$(PNR_PARAMS_$*)) \
 		-o $(pnr_unit_dir)/eq/in/ref.v --findings $(pnr_unit_dir)/eq/in/ref.findings \
-		$(PNR_SOURCES) > $(pnr_unit_dir)/ref.log 2>&1
+		$(call pnr_sources,$*) > $(pnr_unit_dir)/ref.log 2>&1
 	# Layout at the WC and BC corners. The flow's Makefile is not safe under -j
 	# or -k, so it runs serially, away from the jobserver of this make.
 	MAKEFLAGS= $(MAKE) -j1 -C $(pnr_unit_dir) -f $(FLOW_HOME)/Makefile \

@@ -8,19 +8,24 @@ SYNTH_RTL_F ?= rtl/anm_cfar.f
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_PERIOD_PS := 3125
 SYNTH_UNITS := anm_regs anm_ctl anm_axi_rd anm_axi_wr anm_integ anm_rowbuf \
-               anm_winsum anm_os anm_decide anm_peak anm_gather anm_cmap anm_intf anm_dres
+               anm_winsum anm_os anm_decide anm_peak anm_gather anm_cmap anm_intf anm_dres \
+               anm_angle_regs anm_angle_ctl anm_angle_cal anm_angle_fft anm_angle_peak
+
+# The angle block and its units come from their own file list
+SYNTH_ANGLE_F := rtl/anm_angle.f
+synth_files = $(if $(filter anm_angle%,$(1)),$(SYNTH_ANGLE_F),$(SYNTH_RTL_F))
 
 # Reduced-size top for layout
 SYNTH_SMALL_PARAMS := MAX_RANGE=64 MAX_DOPPLER=16
 
-SYNTH_TARGETS := synth synth-unit synth-small synth-units
+SYNTH_TARGETS := synth synth-angle synth-unit synth-small synth-units
 
 # Yosys and ABC hang under a long TMPDIR, and the layout flow runs both
 $(SYNTH_TARGETS): export TMPDIR := /tmp
 
 # $(call synth_run,TOP,SDC,OUT_DIR,PARAMS)
 synth_run = { test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; } && rm -rf $(3) && mkdir -p $(3) && \
-	$(SYNTH) tools/synth.tcl top=$(1) files=$(SYNTH_RTL_F) sdc=$(2) out=$(3) \
+	$(SYNTH) tools/synth.tcl top=$(1) files=$(call synth_files,$(1)) sdc=$(2) out=$(3) \
 		threads=$(SYNTH_THREADS) $(addprefix param=,$(4)) 2>&1 | tee $(3)/synth.log && \
 	$(PYTHON) tools/synth_report.py --period $(SYNTH_PERIOD_PS) $(3)
 
@@ -28,6 +33,9 @@ synth_run = { test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 
 synth:
 	$(call synth_run,anm_cfar,syn/anm_cfar.sdc,$(SYNTH_DIR)/anm_cfar,)
+
+synth-angle:
+	$(call synth_run,anm_angle,syn/anm_cfar.sdc,$(SYNTH_DIR)/anm_angle,)
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "give UNIT=anm_name"; exit 1; }
