@@ -17,6 +17,8 @@ include tools/gate.mk
 RTL_F := rtl/anm_cfar.f
 MODELS_F := dv/models/models.f
 CHECKERS_F := rtl/checkers.f
+ANGLE_F := rtl/anm_angle.f
+ANGLE_CHECKERS_F := rtl/angle_checkers.f
 MACRO_MODELS := $(shell cat $(MODELS_F))
 
 # Fragments add their targets to these lists
@@ -58,21 +60,26 @@ lint: lint-verilator lint-slang lint-checkers
 lint-verilator:
 	verilator --lint-only -Wall -f $(RTL_F) $(MACRO_MODELS) --top-module anm_cfar
 	verilator --lint-only -Wall -f $(RTL_F) $(MACRO_MODELS) --top-module anm_cfar $(SMALL_PARAMS)
+	verilator --lint-only -Wall -f $(ANGLE_F) $(MACRO_MODELS) --top-module anm_angle
 
 lint-slang:
 	slang -q -f $(RTL_F) $(MACRO_MODELS) --top anm_cfar
 	slang -q -f $(RTL_F) $(MACRO_MODELS) --top anm_cfar $(SMALL_PARAMS)
+	slang -q -f $(ANGLE_F) $(MACRO_MODELS) --top anm_angle
 
 # Checkers are linted with the design they bind to
 lint-checkers:
 	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -f $(RTL_F) -f $(CHECKERS_F) $(MACRO_MODELS) --top-module anm_cfar
 	slang -q -f $(RTL_F) -f $(CHECKERS_F) $(MACRO_MODELS) --top anm_cfar
+	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -f $(ANGLE_F) -f $(ANGLE_CHECKERS_F) $(MACRO_MODELS) --top-module anm_angle
+	slang -q -f $(ANGLE_F) -f $(ANGLE_CHECKERS_F) $(MACRO_MODELS) --top anm_angle
 
 # Synthesis read
 
 .PHONY: elab
 elab:
 	$(call elab_run,anm_cfar,$(RTL_F),$(MACRO_MODELS))
+	$(call elab_run,anm_angle,$(ANGLE_F),$(MACRO_MODELS))
 
 # Tests: every test target runs even when an earlier one fails, and the
 # summary line counts them

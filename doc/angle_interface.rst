@@ -624,6 +624,9 @@ Where requests meet
      - PSLVERR, nothing removed
    * - ABORT during the config check
      - The job ends ABORTED and issues no AXI transaction
+   * - ABORT write in the cycle the head job starts
+     - The job has started. It ends ABORTED with a result entry, and the
+       rest of the job queue is emptied.
    * - ABORT with no running job
      - The job queue is emptied. No result, no interrupt.
    * - ABORT and PUSH in one write
