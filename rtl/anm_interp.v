@@ -9,17 +9,19 @@
 
 `include "anm_defs.vh"
 
-module anm_interp (
+module anm_interp #(
+    parameter VALUE_W = `ANM_FUSED_W
+) (
     input  wire                     clk,
     input  wire                     enable,
-    input  wire [ `ANM_FUSED_W-1:0] left,
-    input  wire [ `ANM_FUSED_W-1:0] centre,
-    input  wire [ `ANM_FUSED_W-1:0] right,
+    input  wire [      VALUE_W-1:0] left,
+    input  wire [      VALUE_W-1:0] centre,
+    input  wire [      VALUE_W-1:0] right,
     output wire [`ANM_OFFSET_W-1:0] offset
 );
 
-  localparam DIFF_W = `ANM_FUSED_W + 1;
-  localparam CURVE_W = `ANM_FUSED_W + 2;
+  localparam DIFF_W = VALUE_W + 1;
+  localparam CURVE_W = VALUE_W + 2;
   localparam DEN_W = CURVE_W + 1;
   localparam REM_W = DEN_W + 1;
   localparam QUOT_W = `ANM_OFFSET_FRAC + 1;
@@ -36,7 +38,7 @@ module anm_interp (
 
   reg signed [DIFF_W-1:0] s1_slope_reg;
   reg [DIFF_W-1:0] s1_neighbours_reg;
-  reg [`ANM_FUSED_W-1:0] s1_centre_reg;
+  reg [VALUE_W-1:0] s1_centre_reg;
   reg s1_peak_reg;
   always @(posedge clk) begin
     s1_slope_reg      <= slope;
