@@ -357,6 +357,18 @@
 `define ANM_MATCH_D_W      8
 `define ANM_STEP_W         2
 `define ANM_TABLE_SLOTS    8
+// Resolve pass sizes: looks matched with look 0, slot index and slot count of
+// a range's match table, candidates of a look (every slot at r-1, r and r+1),
+// fold hypotheses m = 0 and +-1 to +-M, and fraction bits of a position
+`define ANM_ST_LOOKS       (`ANM_MAX_LOOKS - 1)
+`define ANM_ST_SLOT_W      $clog2(`ANM_TABLE_SLOTS)
+`define ANM_ST_COUNT_W     $clog2(`ANM_TABLE_SLOTS + 1)
+`define ANM_ST_NEAR        3
+`define ANM_ST_CANDS       (`ANM_ST_NEAR * `ANM_TABLE_SLOTS)
+`define ANM_ST_MAX_FOLDS   ((1 << `ANM_FOLDS_W) - 1)
+`define ANM_ST_HYPS        (2 * `ANM_ST_MAX_FOLDS + 1)
+`define ANM_ST_HYP_W       (`ANM_FOLDS_W + 1)
+`define ANM_ST_FRAC_W      16
 `define ANM_ST_UNRESOLVED  2'd0
 `define ANM_ST_RESOLVED    2'd1
 `define ANM_ST_AMBIGUOUS   2'd2

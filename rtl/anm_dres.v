@@ -71,26 +71,27 @@ module anm_dres #(
     output wire idle
 );
 
-  localparam LOOKS = `ANM_MAX_LOOKS - 1;
-  localparam CANDS = 24;
-  localparam SLOTS = `ANM_TABLE_SLOTS;
-  localparam SLOT_W = $clog2(SLOTS);
-  localparam HYPS = 15;
-  localparam HYP_W = 4;
+  localparam LOOKS = `ANM_ST_LOOKS;
+  localparam NEAR = `ANM_ST_NEAR;
+  localparam CANDS = `ANM_ST_CANDS;
+  localparam SLOT_W = `ANM_ST_SLOT_W;
+  localparam HYPS = `ANM_ST_HYPS;
+  localparam HYP_W = `ANM_ST_HYP_W;
   localparam D_W = $clog2(MAX_DOPPLER);
   localparam DV_W = D_W + 1;
-  localparam POS_W = D_W + 16;
+  localparam FRAC_W = `ANM_ST_FRAC_W;
+  localparam POS_W = D_W + FRAC_W;
   localparam Q_W = POS_W + 1;
   localparam PROD_W = D_W + `ANM_RHO_W;
   localparam DIFF_W = PROD_W + 1;
   localparam LIMIT_W = `ANM_TAU_W + 11;
   localparam INDEX_W = $clog2(MAX_RANGE);
-  localparam BANK_DEPTH = (MAX_RANGE + 2) / 3;
+  localparam BANK_DEPTH = (MAX_RANGE + NEAR - 1) / NEAR;
   localparam BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam LIST_ADDR_W = $clog2(MAX_CAP);
   localparam CUT_ADDR_W = INDEX_W + SLOT_W;
   localparam WORD = `ANM_WORD_W;
-  localparam COUNT_W = 4;
+  localparam COUNT_W = `ANM_ST_COUNT_W;
   localparam K_TABLE_W = LOOKS * HYPS * POS_W;
 
   // List entry fields
@@ -114,8 +115,6 @@ module anm_dres #(
   // Entries read from the list and not yet started, one fetching and one behind
   localparam FRONT_W = 2;
   localparam [FRONT_W-1:0] FRONT_LIMIT = 2'd2;
-
-  // Cycles from the frame's last cell until the inserts have landed
 
   // Resolve pass states
   localparam PASS_W = 3;
@@ -176,7 +175,7 @@ module anm_dres #(
   end
 
   wire [HYP_W-1:0] last_hyp = {folds_reg, 1'b0};
-  wire [DIFF_W-1:0] q_value = {{(DIFF_W - Q_W) {1'b0}}, doppler_reg, 16'd0};
+  wire [DIFF_W-1:0] q_value = {{(DIFF_W - Q_W) {1'b0}}, doppler_reg, {FRAC_W{1'b0}}};
   wire [DIFF_W-1:0] q_double = {q_value[DIFF_W-2:0], 1'b0};
   wire [DIFF_W-1:0] q_triple = q_double + q_value;
 
@@ -271,11 +270,11 @@ module anm_dres #(
   // Tables
   wire [ENTRY_W-1:0] list_rd_data;
   wire table_rd_en;
-  wire [3*BANK_ADDR_W-1:0] table_rd_addr;
-  wire [LOOKS*3*COUNT_W-1:0] table_rd_count;
+  wire [NEAR*BANK_ADDR_W-1:0] table_rd_addr;
+  wire [LOOKS*NEAR*COUNT_W-1:0] table_rd_count;
   wire fetch_load;
   wire [INDEX_W-1:0] fetch_col;
-  wire [LOOKS*3*COUNT_W-1:0] fetch_count;
+  wire [LOOKS*NEAR*COUNT_W-1:0] fetch_count;
   wire [LOOKS*CANDS*D_W-1:0] fetch_d;
   wire [LOOKS*CANDS-1:0] fetch_valid;
   wire [LOOKS-1:0] cut_rd_en;
@@ -477,11 +476,11 @@ module anm_dres #(
   end
 
   // Bank b holds the one range of r-1, r and r+1 with that remainder
-  reg [BANK_ADDR_W-1:0] bank_addr[0:2];
-  reg [2:0] bank_in_map;
+  reg [BANK_ADDR_W-1:0] bank_addr[0:NEAR-1];
+  reg [NEAR-1:0] bank_in_map;
   wire [1:0] s4_next_bank = (s4_bank_reg == 2'd2) ? 2'd0 : s4_bank_reg + 1'b1;
   always @(*) begin
-    for (b = 0; b < 3; b = b + 1) begin
+    for (b = 0; b < NEAR; b = b + 1) begin
       if (b[1:0] == s4_bank_reg) begin
         bank_in_map[b] = 1'b1;
         bank_addr[b]   = s4_third_reg;
@@ -503,7 +502,7 @@ module anm_dres #(
 
   // Entry waiting for the fetch, with its counts of r-1, r and r+1
   reg [1:0] s5_bank_reg;
-  reg [2:0] s5_in_map_reg;
+  reg [NEAR-1:0] s5_in_map_reg;
   reg [INDEX_W-1:0] s5_col_reg;
   reg [LOOKS-1:0] s5_part_reg;
   reg [LOOKS*POS_W-1:0] s5_base_reg;
@@ -526,21 +525,21 @@ module anm_dres #(
   end
 
   // Counts in range order r-1, r, r+1, none for a look that takes no part
-  reg [1:0] pos_bank[0:2];
+  reg [1:0] pos_bank[0:NEAR-1];
   reg [COUNT_W-1:0] pos_count;
-  reg [LOOKS*3*COUNT_W-1:0] near_count;
+  reg [LOOKS*NEAR*COUNT_W-1:0] near_count;
   always @(*) begin
     pos_bank[0] = (s5_bank_reg == 2'd0) ? 2'd2 : s5_bank_reg - 1'b1;
     pos_bank[1] = s5_bank_reg;
     pos_bank[2] = (s5_bank_reg == 2'd2) ? 2'd0 : s5_bank_reg + 1'b1;
     for (l = 0; l < LOOKS; l = l + 1) begin
-      for (b = 0; b < 3; b = b + 1) begin
+      for (b = 0; b < NEAR; b = b + 1) begin
         case (pos_bank[b])
-          2'd0:    pos_count = table_rd_count[(l*3)*COUNT_W+:COUNT_W];
-          2'd1:    pos_count = table_rd_count[(l*3+1)*COUNT_W+:COUNT_W];
-          default: pos_count = table_rd_count[(l*3+2)*COUNT_W+:COUNT_W];
+          2'd0:    pos_count = table_rd_count[(l*NEAR)*COUNT_W+:COUNT_W];
+          2'd1:    pos_count = table_rd_count[(l*NEAR+1)*COUNT_W+:COUNT_W];
+          default: pos_count = table_rd_count[(l*NEAR+2)*COUNT_W+:COUNT_W];
         endcase
-        near_count[(l*3+b)*COUNT_W+:COUNT_W] = (s5_in_map_reg[b] && s5_part_reg[l]) ? pos_count :
+        near_count[(l*NEAR+b)*COUNT_W+:COUNT_W] = (s5_in_map_reg[b] && s5_part_reg[l]) ? pos_count :
                                                                                        {COUNT_W{1'b0}};
       end
     end

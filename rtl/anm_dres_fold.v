@@ -1,38 +1,39 @@
 // Fold constants and the alias check of a stagger job
 //
 // In the cycle after job_clear we form each look's fold step
-// S = D*(rho mod 2^16), which is D*rho mod Q, and then add it once a cycle to walk K(h) = h*S mod Q for
-// h = 0 to 2M. K(1) to K(7) and their negatives are kept as the hypothesis
-// table in the order m = 0, 1, -1, 2, -2 and so on. The alias verdict
-// collects every h whose K lies within 2*tau of 0 in all other looks.
+// S = D*(rho mod 2^16), which is D*rho mod Q, and then add it once a cycle to
+// walk K(h) = h*S mod Q for h = 0 to 2M. K(1) to K(7) and their negatives are
+// kept as the hypothesis table in the order m = 0, 1, -1, 2, -2 and so on. The
+// alias verdict collects every h whose K lies within 2*tau of 0 in all other looks.
 
 `include "anm_defs.vh"
 
 module anm_dres_fold #(
     parameter MAX_DOPPLER = `ANM_MAX_DOPPLER
 ) (
-    input  wire                                                      clk,
-    input  wire                                                      rst_n,
+    input  wire                                                                       clk,
+    input  wire                                                                       rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the look count, Doppler size and stagger fields are used here
-    input  wire [                                    `ANM_JOB_W-1:0] job_cfg,
+    input  wire [                                                     `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                                                      job_clear,
-    output wire                                                      check_done,
-    output wire                                                      alias_found,
-    output wire [(`ANM_MAX_LOOKS-1)*15*($clog2(MAX_DOPPLER)+16)-1:0] k_table
+    input  wire                                                                       job_clear,
+    output wire                                                                       check_done,
+    output wire                                                                       alias_found,
+    output wire [`ANM_ST_LOOKS*`ANM_ST_HYPS*($clog2(MAX_DOPPLER)+`ANM_ST_FRAC_W)-1:0] k_table
 );
 
   localparam D_W = $clog2(MAX_DOPPLER);
-  localparam POS_W = D_W + 16;
+  localparam FRAC_W = `ANM_ST_FRAC_W;
+  localparam POS_W = D_W + FRAC_W;
 
   // The walk takes D at the full field width, so the alias verdict is exact
   // also in a job that fails its Doppler check
-  localparam WALK_W = `ANM_DOPPLER_W + 16;
+  localparam WALK_W = `ANM_DOPPLER_W + FRAC_W;
   localparam Q_W = WALK_W + 1;
-  localparam LOOKS = `ANM_MAX_LOOKS - 1;
-  localparam MAX_FOLDS = 7;
-  localparam HYPS = 2 * MAX_FOLDS + 1;
+  localparam LOOKS = `ANM_ST_LOOKS;
+  localparam MAX_FOLDS = `ANM_ST_MAX_FOLDS;
+  localparam HYPS = `ANM_ST_HYPS;
   localparam THR_W = `ANM_TAU_W + 12;
   localparam CHECK_CYCLES = `ANM_ST_CHECK_CYCLES;
   localparam STEP_W = 4;
@@ -75,16 +76,16 @@ module anm_dres_fold #(
   // D times the fraction is already below Q. The product is formed in the
   // cycle after job_clear from registered fields.
   reg [`ANM_DOPPLER_W-1:0] doppler_reg;
-  reg [15:0] rho_fraction_reg[0:LOOKS-1];
+  reg [FRAC_W-1:0] rho_fraction_reg[0:LOOKS-1];
   reg [WALK_W-1:0] product[0:LOOKS-1];
 
   always @(posedge clk) begin
     if (job_clear) begin
       alias_limit_reg <= {job_cfg[`ANM_JOB_ST_TAU], 12'd0};
-      q_reg <= {1'b0, doppler, 16'd0};
+      q_reg <= {1'b0, doppler, {FRAC_W{1'b0}}};
       doppler_reg <= doppler;
       for (l = 0; l < LOOKS; l = l + 1) begin
-        rho_fraction_reg[l] <= job_cfg[`ANM_JOB_ST_RHO(l+1)+:16];
+        rho_fraction_reg[l] <= job_cfg[`ANM_JOB_ST_RHO(l+1)+:FRAC_W];
       end
     end
   end

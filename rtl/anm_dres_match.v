@@ -18,41 +18,43 @@ module anm_dres_match #(
     input wire flush,
 
     // Job values
-    input wire [            $clog2(MAX_DOPPLER):0] doppler,
-    input wire [                `ANM_TAU_W+11-1:0] accept_limit,
-    input wire [                              3:0] last_hyp,
-    input wire [3*15*($clog2(MAX_DOPPLER)+16)-1:0] k_table,
+    input wire [                                              $clog2(MAX_DOPPLER):0] doppler,
+    input wire [                                                  `ANM_TAU_W+11-1:0] accept_limit,
+    input wire [                                                  `ANM_ST_HYP_W-1:0] last_hyp,
+    input wire [`ANM_ST_LOOKS*`ANM_ST_HYPS*($clog2(MAX_DOPPLER)+`ANM_ST_FRAC_W)-1:0] k_table,
 
     // Entry start, then its candidates in the next cycle
-    input wire                                  start,
-    input wire [3*($clog2(MAX_DOPPLER)+16)-1:0] start_base,
-    input wire [                           2:0] start_part,
-    input wire                                  cand_load,
-    input wire [  3*24*$clog2(MAX_DOPPLER)-1:0] cand_d,
-    input wire [                      3*24-1:0] cand_valid,
+    input wire                                                          start,
+    input wire [`ANM_ST_LOOKS*($clog2(MAX_DOPPLER)+`ANM_ST_FRAC_W)-1:0] start_base,
+    input wire [                                     `ANM_ST_LOOKS-1:0] start_part,
+    input wire                                                          cand_load,
+    input wire [   `ANM_ST_LOOKS*`ANM_ST_CANDS*$clog2(MAX_DOPPLER)-1:0] cand_d,
+    input wire [                       `ANM_ST_LOOKS*`ANM_ST_CANDS-1:0] cand_valid,
 
     // Result of the entry
-    output wire                             fin_valid,
-    output wire [      `ANM_ST_STATE_W-1:0] fin_state,
-    output wire [          `ANM_NACC_W-1:0] fin_nacc,
-    output wire [          `ANM_FOLD_W-1:0] fin_fold,
-    output wire [                      2:0] fin_matched,
-    output wire [3*$clog2(MAX_DOPPLER)-1:0] fin_match_d,
-    output wire [        3*`ANM_STEP_W-1:0] fin_match_step,
-    output wire [                  3*3-1:0] fin_match_slot
+    output wire                                         fin_valid,
+    output wire [                  `ANM_ST_STATE_W-1:0] fin_state,
+    output wire [                      `ANM_NACC_W-1:0] fin_nacc,
+    output wire [                      `ANM_FOLD_W-1:0] fin_fold,
+    output wire [                    `ANM_ST_LOOKS-1:0] fin_matched,
+    output wire [`ANM_ST_LOOKS*$clog2(MAX_DOPPLER)-1:0] fin_match_d,
+    output wire [        `ANM_ST_LOOKS*`ANM_STEP_W-1:0] fin_match_step,
+    output wire [     `ANM_ST_LOOKS*`ANM_ST_SLOT_W-1:0] fin_match_slot
 );
 
-  localparam LOOKS = 3;
-  localparam CANDS = 24;
-  localparam HYPS = 15;
+  localparam LOOKS = `ANM_ST_LOOKS;
+  localparam CANDS = `ANM_ST_CANDS;
+  localparam HYPS = `ANM_ST_HYPS;
   localparam D_W = $clog2(MAX_DOPPLER);
   localparam DV_W = D_W + 1;
-  localparam POS_W = D_W + 16;
+  localparam FRAC_W = `ANM_ST_FRAC_W;
+  localparam POS_W = D_W + FRAC_W;
   localparam Q_W = POS_W + 1;
   localparam LIMIT_W = `ANM_TAU_W + 11;
-  localparam SCORE_W = POS_W + 2;
-  localparam IDX_W = 5;
-  localparam HYP_W = 4;
+  localparam SCORE_W = POS_W + $clog2(LOOKS + 1);
+  localparam IDX_W = $clog2(CANDS);
+  localparam HYP_W = `ANM_ST_HYP_W;
+  localparam SLOT_W = `ANM_ST_SLOT_W;
   localparam FOLD_W = `ANM_FOLD_W;
 
   // Tree node: valid, distance, candidate index, candidate d
@@ -83,7 +85,7 @@ module anm_dres_match #(
     end
   endfunction
 
-  wire [Q_W-1:0] q_value = {doppler, 16'd0};
+  wire [Q_W-1:0] q_value = {doppler, {FRAC_W{1'b0}}};
 
   // Hypothesis issue
   reg active_reg;
@@ -188,8 +190,8 @@ module anm_dres_match #(
   // so only the bin parts are subtracted and the fraction is shared.
   reg [NODE_W-1:0] leaf[0:LOOKS*CANDS-1];
   reg [D_W-1:0] pred_bin;
-  reg [15:0] pred_frac;
-  reg [15:0] back_frac;
+  reg [FRAC_W-1:0] pred_frac;
+  reg [FRAC_W-1:0] back_frac;
   reg frac_carry;
   reg frac_forward;
   reg [DV_W-1:0] fwd_bin;
@@ -199,10 +201,10 @@ module anm_dres_match #(
   reg [IDX_W-1:0] cand_index;
   always @(*) begin
     for (l = 0; l < LOOKS; l = l + 1) begin
-      pred_bin = predict_reg[l][16+:D_W];
-      pred_frac = predict_reg[l][15:0];
+      pred_bin = predict_reg[l][FRAC_W+:D_W];
+      pred_frac = predict_reg[l][FRAC_W-1:0];
       back_frac = -pred_frac;
-      frac_carry = (pred_frac != 16'd0);
+      frac_carry = (pred_frac != {FRAC_W{1'b0}});
       frac_forward = (pred_frac <= back_frac);
       for (c = 0; c < CANDS; c = c + 1) begin
         bin_diff = {2'b00, pred_bin} - {2'b00, cand_d_reg[l*CANDS+c]};
@@ -283,7 +285,7 @@ module anm_dres_match #(
                          (nearest_reg[l][N_DIST_LSB+:POS_W] <=
                           {{(POS_W - LIMIT_W) {1'b0}}, accept_limit}));
       if (part_pipe_reg[ST_MIN][l]) begin
-        score = score + {2'b00, nearest_reg[l][N_DIST_LSB+:POS_W]};
+        score = score + {{(SCORE_W - POS_W) {1'b0}}, nearest_reg[l][N_DIST_LSB+:POS_W]};
       end
     end
   end
@@ -357,7 +359,7 @@ module anm_dres_match #(
   reg [LOOKS-1:0] fin_matched_reg;
   reg [D_W-1:0] fin_d_reg[0:LOOKS-1];
   reg [`ANM_STEP_W-1:0] fin_step_reg[0:LOOKS-1];
-  reg [2:0] fin_slot_reg[0:LOOKS-1];
+  reg [SLOT_W-1:0] fin_slot_reg[0:LOOKS-1];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -377,12 +379,12 @@ module anm_dres_match #(
         fin_matched_reg[l] <= found && choose_part[l];
         if (found && choose_part[l]) begin
           fin_d_reg[l]    <= pick_next[l][N_D_LSB+:D_W];
-          fin_step_reg[l] <= pick_next[l][N_IDX_LSB+3+:2] - 2'd1;
-          fin_slot_reg[l] <= pick_next[l][N_IDX_LSB+:3];
+          fin_step_reg[l] <= pick_next[l][N_IDX_LSB+SLOT_W+:`ANM_STEP_W] - 1'b1;
+          fin_slot_reg[l] <= pick_next[l][N_IDX_LSB+:SLOT_W];
         end else begin
           fin_d_reg[l]    <= {D_W{1'b0}};
           fin_step_reg[l] <= {`ANM_STEP_W{1'b0}};
-          fin_slot_reg[l] <= 3'd0;
+          fin_slot_reg[l] <= {SLOT_W{1'b0}};
         end
       end
     end
@@ -393,7 +395,7 @@ module anm_dres_match #(
     for (gl = 0; gl < LOOKS; gl = gl + 1) begin : g_out
       assign fin_match_d[gl*D_W+:D_W] = fin_d_reg[gl];
       assign fin_match_step[gl*`ANM_STEP_W+:`ANM_STEP_W] = fin_step_reg[gl];
-      assign fin_match_slot[gl*3+:3] = fin_slot_reg[gl];
+      assign fin_match_slot[gl*SLOT_W+:SLOT_W] = fin_slot_reg[gl];
     end
   endgenerate
 

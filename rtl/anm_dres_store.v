@@ -23,15 +23,15 @@ module anm_dres_store #(
     input wire [`ANM_RECCNT_W-1:0] cap,
 
     // Detections of the scan
-    input wire                                      ins_valid,
-    input wire [                `ANM_MAX_LOOKS-1:0] ins_det,
+    input wire                                 ins_valid,
+    input wire [           `ANM_MAX_LOOKS-1:0] ins_det,
     /* verilator lint_off UNUSEDSIGNAL */
     // Rows and ranges are below the job limits
-    input wire [                `ANM_DOPPLER_W-1:0] ins_row,
-    input wire [                  `ANM_RANGE_W-1:0] ins_col,
+    input wire [           `ANM_DOPPLER_W-1:0] ins_row,
+    input wire [             `ANM_RANGE_W-1:0] ins_col,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [                       ENTRY_W-1:0] ins_entry,
-    input wire [(`ANM_MAX_LOOKS-1)*`ANM_WORD_W-1:0] ins_cut,
+    input wire [                  ENTRY_W-1:0] ins_entry,
+    input wire [`ANM_ST_LOOKS*`ANM_WORD_W-1:0] ins_cut,
 
     output wire [`ANM_RECCNT_W-1:0] list_count,
     output wire                     list_overflow,
@@ -44,35 +44,35 @@ module anm_dres_store #(
     output wire [        ENTRY_W-1:0] list_rd_data,
 
     // Count read of one range a bank and look, counts in the next cycle
-    input  wire                                 table_rd_en,
-    input  wire [3*$clog2((MAX_RANGE+2)/3)-1:0] table_rd_addr,
-    output wire [                      9*4-1:0] table_rd_count,
+    input  wire                                                                    table_rd_en,
+    input  wire [`ANM_ST_NEAR*$clog2((MAX_RANGE+`ANM_ST_NEAR-1)/`ANM_ST_NEAR)-1:0] table_rd_addr,
+    output wire [                  `ANM_ST_LOOKS*`ANM_ST_NEAR*`ANM_ST_COUNT_W-1:0] table_rd_count,
 
     // Candidate fetch of one entry, counts of r-1, r and r+1 a look
-    input  wire                                                fetch_clear,
-    input  wire                                                fetch_load,
-    input  wire                                                fetch_release,
-    input  wire [                       $clog2(MAX_RANGE)-1:0] fetch_col,
-    input  wire [                                     9*4-1:0] fetch_count,
-    output wire                                                fetch_busy,
-    output wire                                                fetch_ready,
-    output wire [3*3*`ANM_TABLE_SLOTS*$clog2(MAX_DOPPLER)-1:0] fetch_d,
-    output wire [                    3*3*`ANM_TABLE_SLOTS-1:0] fetch_valid,
+    input  wire                                                       fetch_clear,
+    input  wire                                                       fetch_load,
+    input  wire                                                       fetch_release,
+    input  wire [                              $clog2(MAX_RANGE)-1:0] fetch_col,
+    input  wire [     `ANM_ST_LOOKS*`ANM_ST_NEAR*`ANM_ST_COUNT_W-1:0] fetch_count,
+    output wire                                                       fetch_busy,
+    output wire                                                       fetch_ready,
+    output wire [`ANM_ST_LOOKS*`ANM_ST_CANDS*$clog2(MAX_DOPPLER)-1:0] fetch_d,
+    output wire [                    `ANM_ST_LOOKS*`ANM_ST_CANDS-1:0] fetch_valid,
 
     // CUT read of one matched cell a look, data in the next cycle
-    input  wire [         `ANM_MAX_LOOKS-2:0] cut_rd_en,
-    input  wire [3*($clog2(MAX_RANGE)+3)-1:0] cut_rd_addr,
-    output wire [          3*`ANM_WORD_W-1:0] cut_rd_data
+    input  wire [                                   `ANM_ST_LOOKS-1:0] cut_rd_en,
+    input  wire [`ANM_ST_LOOKS*($clog2(MAX_RANGE)+`ANM_ST_SLOT_W)-1:0] cut_rd_addr,
+    output wire [                       `ANM_ST_LOOKS*`ANM_WORD_W-1:0] cut_rd_data
 );
 
-  localparam LOOKS = `ANM_MAX_LOOKS - 1;
-  localparam BANKS = 3;
+  localparam LOOKS = `ANM_ST_LOOKS;
+  localparam BANKS = `ANM_ST_NEAR;
   localparam D_W = $clog2(MAX_DOPPLER);
   localparam SLOTS = `ANM_TABLE_SLOTS;
-  localparam SLOT_W = $clog2(SLOTS);
-  localparam COUNT_W = 4;
+  localparam SLOT_W = `ANM_ST_SLOT_W;
+  localparam COUNT_W = `ANM_ST_COUNT_W;
   localparam [COUNT_W-1:0] FULL_COUNT = SLOTS;
-  localparam BANK_DEPTH = (MAX_RANGE + 2) / 3;
+  localparam BANK_DEPTH = (MAX_RANGE + BANKS - 1) / BANKS;
   localparam BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam INDEX_W = $clog2(MAX_RANGE);
   localparam CUT_DEPTH = MAX_RANGE * SLOTS;
@@ -81,10 +81,10 @@ module anm_dres_store #(
   localparam [31:0] LIST_ENTRIES = MAX_CAP;
   localparam [`ANM_RECCNT_W-1:0] LIST_DEPTH = LIST_ENTRIES[`ANM_RECCNT_W-1:0];
   localparam WORD = `ANM_WORD_W;
-  localparam NEAR = 3;
-  localparam CANDS = NEAR * SLOTS;
-  localparam CAND_W = 5;
-  localparam STEP_W = 5;
+  localparam NEAR = `ANM_ST_NEAR;
+  localparam CANDS = `ANM_ST_CANDS;
+  localparam CAND_W = $clog2(CANDS);
+  localparam STEP_W = $clog2(CANDS + 1);
 
   // The list word is split over macros of at most 39 bits
   localparam PART_LIMIT = 39;

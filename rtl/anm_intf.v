@@ -57,8 +57,10 @@ module anm_intf #(
   localparam RAM_W = LOOKS * SUM_W;
   localparam FLOOR_W = SUM_W + 1;
   localparam MASK_BITS = 8 * `ANM_IF_MASK_BYTES;
+  localparam MASK_SHIFT = $clog2(`ANM_IF_MASK_BYTES);
   localparam BEAT_COUNT_W = NLOOK_W + 1;
-  localparam [31:0] RANGE_LIMIT = MAX_RANGE;
+  localparam LIMIT_W = 32;
+  localparam [LIMIT_W-1:0] RANGE_LIMIT = MAX_RANGE;
   localparam [`ANM_BEATS_W-1:0] MASK_BEATS = `ANM_IF_MASK_BEATS;
   localparam [NLOOK_W-1:0] ONE_LOOK = 1;
 
@@ -364,8 +366,14 @@ module anm_intf #(
 
   // Flags and their count
   wire result_take = result_valid && live;
-  wire [2:0] result_ones = {2'b00, result_blank[0]} + {2'b00, result_blank[1]} +
-                           {2'b00, result_blank[2]} + {2'b00, result_blank[3]};
+  reg [NLOOK_W-1:0] result_ones;
+
+  always @(*) begin
+    result_ones = {NLOOK_W{1'b0}};
+    for (l = 0; l < LOOKS; l = l + 1) begin
+      result_ones = result_ones + {{(NLOOK_W - 1) {1'b0}}, result_blank[l]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
@@ -378,7 +386,7 @@ module anm_intf #(
       for (l = 0; l < LOOKS; l = l + 1) begin
         flags_reg[l][result_col] <= result_blank[l];
       end
-      blank_count_reg <= blank_count_reg + {{(`ANM_NBLANK_W - 3) {1'b0}}, result_ones};
+      blank_count_reg <= blank_count_reg + {{(`ANM_NBLANK_W - NLOOK_W) {1'b0}}, result_ones};
       if (result_last) begin
         done_reg <= 1'b1;
       end
@@ -387,7 +395,8 @@ module anm_intf #(
 
   // Flag lookup, one cycle late
   reg [LOOKS-1:0] bl_flags_reg;
-  wire bl_in_map = active && (bl_col < range_reg) && ({22'd0, bl_col} < RANGE_LIMIT);
+  wire bl_in_map = active && (bl_col < range_reg) &&
+                   ({{(LIMIT_W - RANGE_W) {1'b0}}, bl_col} < RANGE_LIMIT);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -414,8 +423,8 @@ module anm_intf #(
   wire [LOOK_W-1:0] beat_look = mask_beat_reg[LOOK_W:1];
 
   assign iw_req_valid = mask_owed && !stopped_reg && !unwind;
-  assign iw_req_addr  = mask_base + {{(`ANM_ADDR_W - LOOK_W - 6) {1'b0}}, mask_req_reg[LOOK_W-1:0],
-                                     6'd0};
+  assign iw_req_addr  = mask_base + {{(`ANM_ADDR_W - LOOK_W - MASK_SHIFT) {1'b0}},
+                                     mask_req_reg[LOOK_W-1:0], {MASK_SHIFT{1'b0}}};
   assign iw_req_beats = MASK_BEATS;
 
   reg [MASK_BITS-1:0] look_mask;
