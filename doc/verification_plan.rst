@@ -330,6 +330,14 @@ feature of the interface specification. Every case also runs every checker in
      - test-cmap
      -
      -
+   * - A cell whose range training cells are all blanked, with Td = 0
+     - bl_empty_window_cmap (after an Init frame, Alone declares the cell
+       with NOISE_ZERO and SNR 0x7FFF, and Detect gives no record there),
+       bl_empty_window (no clutter map: CA, GO, SO and CC make no decision
+       at the cell)
+     -
+     -
+     - c_snr_noise_zero
    * - Two passes, config checks and job sequences (finding 23)
      - bl_config (every refused combination, alone and together),
        bl_back_to_back, bl_off_on, bl_after_off_slow_acks (pass 2 waits
@@ -381,6 +389,14 @@ feature of the interface specification. Every case also runs every checker in
      -
      - c_look_only, c_lane_blank_left_out, c_lane_tie_suppressed,
        c_look_blanked
+   * - Stagger mode with every range training cell of look 0 blanked at a
+       look-0 detection
+     - st_empty_window_cmap (Alone lists the cell on its clutter test, and
+       its record resolves with NOISE_ZERO and SNR 0x7FFF, while Detect
+       gives no record there)
+     -
+     -
+     - c_snr_noise_zero
    * - Stagger config checks and job sequences (finding 31)
      - st_config (SLOOKS, SPOOL, FUSE_K unused), st_alias_inside,
        st_alias_outside (just inside and outside the aliasing limit),
