@@ -12,6 +12,11 @@ how the work is split and why. The exact behaviour at the ports and registers, w
 every number a verifier needs, is in the interface specification
 (``doc/interface.rst``).
 
+The companion angle block (``anm_angle``) estimates azimuth and elevation from
+the records and snapshots that this block leaves in memory. It is a separate
+top that shares nothing with this block but memory, and its design is
+explained on its own page, the Anemone-CFAR angle block architecture.
+
 
 Units
 =====
@@ -449,7 +454,7 @@ candidates of a look. A registered tree picks the smallest error and its
 candidate, the look errors are added, and the hypothesis counts as accepted
 when every taking-part look is within tau. The best hypothesis replaces the
 kept one only on a strictly smaller score, and the hypotheses go in the order
-0, 1, -1, 2, -2 and so on, so ties go to the smaller |m| and then to m >= 0.
+0, 1, -1, 2, -2 and so on, so ties go to the smaller ``|m|`` and then to m >= 0.
 
 Two targets at one range whose look-1 bins sit one hypothesis step apart can
 both match either cell. With rho = 17/16 and tau = 1, targets at u = 50.4 and
