@@ -138,15 +138,24 @@ module anm_angle_peak_chk (
   assign base = job_cfg[`ANG_JOB_ABASE];
   always_comb head = (pending_q.size() != 0) ? pending_q[0] : '0;
 
+  // The unwound flag clears one cycle after the counters, because disable iff
+  // reads its condition as it stands after the clock edge, while the
+  // properties read the counters as they stood before it
+  logic clear_seen;
+  always_ff @(posedge clk) clear_seen <= rst_n && job_clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_seen) unwound <= 1'b0;
+    else if (unwind) unwound <= 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || job_clear) begin
       pending_q.delete();
-      unwound      <= 1'b0;
       next_index   <= '0;
       fo_records   <= '0;
       full_written <= '0;
     end else begin
-      if (unwind) unwound <= 1'b1;
       if (pd_take) begin
         pending_q.push_back('{pd_index, pd_looks, pd_cword0, pd_cword1});
         next_index <= next_index + 1'b1;
