@@ -31,6 +31,7 @@ VLT_UNITS :=
 -include $(wildcard dv/units/*/unit.mk)
 -include $(wildcard dv/formal/*/formal.mk)
 -include $(wildcard dv/tb/tb.mk)
+-include $(wildcard dv/tb/angle.mk)
 -include $(wildcard dv/model/model.mk)
 -include $(wildcard dv/mutants/mutants.mk)
 
@@ -43,12 +44,16 @@ help:
 	@echo "make test      unit, model and top-level tests, as CI runs them"
 	@echo "make test-full the same with every top-level case also in the simulator (release)"
 	@echo "make coverage  line, branch and cover-point figures of the test runs"
+	@echo "make coverage-angle  the same for the angle block's runs alone"
 	@echo "make elab      synthesis read of the whole design (latches, loops, drivers)"
 	@echo "make formal    SymbiYosys proofs"
 	@echo "make pnr       layout and equivalence of every unit, full-size synthesis, gate-level run"
 	@echo "make gate      one top-level case on the synthesized netlist"
 	@echo "make random-long  the long constrained-random regression (release)"
 	@echo "make test-full-frame  full-size frames of the shipped build, with and without blanking (release)"
+	@echo "make test-angle-throughput-full  the angle block's throughput over 4,096 records (release)"
+	@echo "make random-angle-long  the long random regression of angle jobs (release)"
+	@echo "make pnr-angle  layout of the angle block's units and its synthesis"
 	@echo "make mutants   planted-fault runs"
 	@echo "make ci        what CI runs, with a summary of the steps"
 
@@ -94,7 +99,8 @@ FULL_TEST_TARGETS := $(patsubst test-top,$(FULL_TOP_TESTS),$(TEST_TARGETS)) $(FU
 # Generated cases and Verilator runs are file targets, so they are cleared
 # here to run again
 define run_tests
-	@rm -rf $(RESULTS) $(TOP_CASES) $(VLT_TOP_RUNS) $(VLT_UNIT_RUNS)
+	@rm -rf $(RESULTS) $(TOP_CASES) $(VLT_TOP_RUNS) $(VLT_UNIT_RUNS) $(ANGLE_CASES) \
+	  $(ANGLE_VLT_RUNS) $(CHAIN_DIR)/runs
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory -k top-generate || true
 	@$(MAKE) --no-print-directory -k $(addprefix $(RESULTS)/,$(addsuffix .status,$(1))) || true
@@ -121,8 +127,14 @@ $(RESULTS)/%.status:
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_TARGET ?= 90
 
-.PHONY: coverage
-coverage: $$(addsuffix /result,$$(COVERAGE_RUNS))
+.PHONY: coverage coverage-cfar
+coverage:
+	@status=0; \
+	$(MAKE) --no-print-directory coverage-cfar || status=1; \
+	$(MAKE) --no-print-directory coverage-angle || status=1; \
+	exit $$status
+
+coverage-cfar: $$(addsuffix /result,$$(COVERAGE_RUNS))
 	@$(PYTHON) dv/scripts/coverage_report.py --runs $(COVERAGE_RUNS) \
 	  --known-issues dv/tests/known_issues.tsv --merged $(COVERAGE_DIR)/merged.dat \
 	  --units dv/coverage/units.tsv --file-list $(RTL_F) \

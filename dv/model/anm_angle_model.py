@@ -34,6 +34,24 @@ OFFSET_FRACTION = 12
 
 CODE_DONE, CODE_CONFIG, CODE_BUS, CODE_TIMEOUT, CODE_ABORTED = 1, 2, 3, 4, 5
 
+# Job-end bound terms of the specification: the config check reads one
+# channel entry a cycle, and a look and a record have fixed allowances
+T_CHK = 192
+
+
+def t_look(na, ne):
+    return 2 * na * ne + 400
+
+
+def t_rec(na, ne):
+    return 2 * na * ne + 200
+
+
+def t_done(count, looks, na, ne, read, write):
+    """Cycle by which a job that nothing stops ends DONE."""
+    per_record = (looks + 5) * read + looks * t_look(na, ne) + t_rec(na, ne) + write + 32
+    return T_CHK + 3 + count * per_record
+
 CFG_COUNT = 0
 CFG_LOOKS = 1
 CFG_MASK = 2

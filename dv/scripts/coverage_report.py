@@ -66,8 +66,14 @@ def read_units(path: Path):
     for number, text in enumerate(path.read_text().splitlines()[1:], start=2):
         if not text.strip():
             continue
-        name, files = text.split("\t")
-        units.append((name, files.split()))
+        # A third column marks a unit reused from another block, whose paths
+        # that this build never drives are covered by that block's own runs.
+        # It is reported with its reason but not held to the target.
+        fields = text.split("\t")
+        if len(fields) not in (2, 3) or (len(fields) == 3 and not fields[2].strip()):
+            raise Problem(f"{path}:{number}: expected unit, files and an optional reason")
+        reused = fields[2].strip() if len(fields) == 3 else ""
+        units.append((fields[0], fields[1].split(), reused))
     return units
 
 
@@ -113,7 +119,10 @@ def main() -> int:
     parser.add_argument("--exclusions", required=True, type=Path)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--cover-files", nargs="+", default=list(COVER_FILES),
+                        help="files whose cover points are the test plan's")
     args = parser.parse_args()
+    cover_files = tuple(args.cover_files)
 
     out = []
     problems = []
@@ -162,7 +171,7 @@ def main() -> int:
         return 1
 
     # Every design file belongs to exactly one unit
-    listed = [name for _, files in units for name in files]
+    listed = [name for _, files, _ in units for name in files]
     for name in rtl_files:
         if listed.count(name) != 1:
             problems.append(f"{name} is in {listed.count(name)} units of {args.units}")
@@ -227,7 +236,7 @@ def main() -> int:
     out.append(f"{'unit':<10} {'lines':>15} {'branches':>15}  excluded lines/branches")
     total_lines = [0, 0]
     total_branches = [0, 0]
-    for unit, files in units:
+    for unit, files, reused in units:
         hit_l = sum(per_file[f]["lines"][0] for f in files if f in per_file)
         all_l = sum(per_file[f]["lines"][1] for f in files if f in per_file)
         hit_b = sum(per_file[f]["branches"][0] for f in files if f in per_file)
@@ -236,6 +245,12 @@ def main() -> int:
         ex_b = sum(per_file[f]["excluded"][1] for f in files if f in per_file)
         if all_l == 0:
             problems.append(f"unit {unit}: no line points in the data")
+        line_pct = percent(hit_l, all_l)
+        branch_pct = percent(hit_b, all_b)
+        if reused:
+            out.append(f"{unit:<10} {hit_l:>5}/{all_l:<5} {line_pct:5.1f}% {hit_b:>5}/{all_b:<5} "
+                       f"{branch_pct:5.1f}%  {ex_l}/{ex_b}  reused, not held to the target: {reused}")
+            continue
         total_lines[0] += hit_l
         total_lines[1] += all_l
         total_branches[0] += hit_b
@@ -271,12 +286,12 @@ def main() -> int:
     # Cover points
     covers = sorted(
         (key, entry) for key, entry in points.items()
-        if key[0] in COVER_FILES and key[3] in ("user", "covergroup"))
+        if key[0] in cover_files and key[3] in ("user", "covergroup"))
     unhit = [key for key, entry in covers if entry["count"] == 0]
     out.append("")
     out.append(f"Cover points: {len(covers) - len(unhit)} of {len(covers)} hit")
     if not covers:
-        problems.append(f"no cover points of {' or '.join(COVER_FILES)} in the data")
+        problems.append(f"no cover points of {' or '.join(cover_files)} in the data")
     for key, entry in covers:
         note = ""
         if key[4] in issues:

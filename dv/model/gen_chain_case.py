@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Build one chained case: a scene through the CFAR block, then the angle block.
+
+Usage: gen_chain_case.py CASE.json OUTDIR
+"""
+
+import argparse
+import json
+import math
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import anm_model as cfar  # noqa: E402
+import anm_angle_model as am  # noqa: E402
+import angle_scene  # noqa: E402
+import gen_angle_case as gac  # noqa: E402
+import gen_case as gc  # noqa: E402
+
+ANGLE_BASE = 0x40_0000_0000
+MAX_RANGE = 64
+MAX_DOPPLER = 16
+
+
+def truth_of(target, dsize):
+    """d, DOFF and fold of a target's true look-0 Doppler position u."""
+    u = target.get("u", target.get("d", 0))
+    fold = math.floor(u / dsize)
+    rest = u - fold * dsize
+    d = math.floor(rest)
+    return d, int(round((rest - d) * 4096)), fold
+
+
+def steering_cube(spec):
+    """A cube synthesizer that adds each target as a plane wave over the
+    virtual array, with the slot phase of its Doppler, to the noise and
+    interference of the CFAR scene."""
+    targets = spec.get("targets", [])
+    slots = spec.get("angle", {}).get("slots", 12)
+    na = spec.get("angle", {}).get("na", 128)
+    ne = spec.get("angle", {}).get("ne", 8)
+    plain = gc.synthesize
+
+    def synthesize(job, scene, rng):
+        samples = plain(job, scene, rng).astype(np.int64)
+        used = max(bin(job.chmask).count("1"), 1)
+        amplitude = math.sqrt(scene.get("noise_mean", 1024) * 2.0 ** job.shift / used)
+        ratios = gc.look_ratios(scene) or [1.0] * job.looks
+        for target in targets:
+            d, doff, fold = truth_of(target, job.doppler)
+            if "u" in target:
+                cells = gc.stagger_cells(job, scene, target)
+            else:
+                cells = [(look, [(target["d"], target["r"], 1.0)])
+                         for look in target.get("looks", range(job.looks))]
+            snr = 10.0 ** (target.get("snr_db", 20.0) / 10.0)
+            for look, places in cells:
+                wave = angle_scene.Target(
+                    fa=angle_scene.frequency_of_bin(target.get("az", 0.0), na),
+                    fe=angle_scene.frequency_of_bin(target.get("el", 0.0), ne),
+                    amplitude=amplitude * math.sqrt(snr), d=d, doff=doff, fold=fold,
+                    phase=float(rng.uniform(0, 2 * math.pi)))
+                for cell_d, cell_r, share in places:
+                    wave.amplitude = amplitude * math.sqrt(snr) * share
+                    samples[look, cell_d, cell_r] += angle_scene.snapshot(
+                        gac.ARRAY, [wave], look_ratio=ratios[look], slots=slots,
+                        dsize=job.doppler, noise=0.0, rng=rng)
+        return np.clip(samples, -32768, 32767).astype(np.int16)
+
+    return synthesize
+
+
+def cfar_case(spec):
+    """The CFAR part as a case of its own: one job over the scene."""
+    job = dict(spec["cfar"])
+    return {"name": spec.get("name", "chain"), "seed": spec.get("seed", 1),
+            "max_range": MAX_RANGE, "max_doppler": MAX_DOPPLER,
+            "cfg": spec.get("cfar_cfg", {}), "jobs": [job]}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("out")
+    args = parser.parse_args()
+    spec = json.loads(Path(args.case).read_text())
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+
+    # CFAR part: its script runs against the CFAR top, prefixed with C
+    gc.synthesize = steering_cube(spec)
+    first = gc.Case(cfar_case(spec))
+    first.prepare()
+    first.run_steps()
+    cfar_dir = out / "cfar"
+    first.write_files(str(cfar_dir))
+    job, result = first.jobs[0], first.results[0]
+    if result is None or result.status != cfar.RES_DONE or result.record_count == 0:
+        raise SystemExit("the CFAR job must end DONE with records")
+    state = first.mem.copy()
+    gc.apply_writes(state, result)
+
+    # Angle part, over the memory that the CFAR model leaves
+    angle = dict(spec.get("angle", {}))
+    na, ne = angle.pop("na", 128), angle.pop("ne", 8)
+    coef = angle.pop("coef", "hann")
+    fields = {"name": "angle", "na": na, "ne": ne, "count": result.record_count,
+              "looks": job.looks, "stagger": int(job.smode & 1),
+              "rbase": job.rec_base, "sbase": job.snap_base, "abase": ANGLE_BASE,
+              "dsize": job.doppler, "end": "DONE"}
+    fields.update(angle)
+    if fields.get("comp"):
+        fields.setdefault("slots", 12)
+        fields.setdefault("rho", [value for value in job.rho])
+    second = gac.Case({"seed": spec.get("seed", 1), "axi": spec.get("axi", {}),
+                       "banks": [{"bank": 0, "grid": [na, ne], "layout": "array",
+                                  "coef": coef}],
+                       "jobs": [fields], "memory_given": True}, out)
+    second.mem = state
+    second.run()
+
+    lines = ["# generated by dv/model/gen_chain_case.py from %s" % Path(args.case).name]
+    for line in (cfar_dir / "apb.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            lines.append("C " + line)
+    lines += [line for line in second.script.lines if not line.startswith("#")]
+    (out / "apb.txt").write_text("\n".join(lines) + "\n")
+    os.replace(cfar_dir / "mem.hex", out / "mem.hex")
+    os.replace(cfar_dir / "expect.txt", out / "expect_cfar.txt")
+    cfar_dir.joinpath("apb.txt").unlink()
+    for extra in cfar_dir.iterdir():
+        os.replace(extra, out / extra.name)
+    cfar_dir.rmdir()
+    with open(out / "expect.txt", "w") as f:
+        f.write("# generated by dv/model/gen_chain_case.py\n")
+        records = gac.model_records(second.jobs["angle"], second.jobs["angle"].result)
+        for index in sorted(records):
+            f.write("REC angle %d %s\n" % (index, gac.hex_beat(records[index])))
+    fields_seen = [am.decode_angle_record(data) for _, data in
+                   sorted(second.jobs["angle"].result.records)]
+    print(first.summary())
+    print("angle job: %d records, %d empty, %d with a second peak"
+          % (len(fields_seen), sum(f["empty"] for f in fields_seen),
+             sum(f["valid2"] for f in fields_seen)))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,7 @@
+-f rtl/anm_angle.f
+-f dv/models/models.f
+-f rtl/angle_checkers.f
+dv/tb/anm_tb_pkg.sv
+dv/tb/anm_apb_driver.sv
+dv/tb/anm_axi_mem.sv
+dv/tb/tb_anm_angle.sv
