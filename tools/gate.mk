@@ -57,3 +57,38 @@ gate:
 	echo "gate $(GATE_NAME) $(GATE_CASE): $$(cat $(GATE_OUT)/result), wall time $$seconds s"
 	@$(PYTHON) dv/scripts/summarize.py --runs $(dir $(GATE_OUT)) $(GATE_CASE)
 	@grep -q "^reset checks: " $(GATE_OUT)/sim.log || { echo "sim.log has no reset check line"; exit 1; }
+
+# One angle block case on its synthesized netlist (make synth-angle), from
+# unknown state with the same reset checks
+GATE_ANGLE_CASE ?= grid_32x2
+GATE_ANGLE_TB_F := dv/tb/angle_gate.f
+GATE_ANGLE_NETLIST = $(SYNTH_DIR)/anm_angle/anm_angle.v
+GATE_ANGLE_OUT = $(BUILD_DIR)/gate/anm_angle/$(GATE_ANGLE_CASE)
+
+gate_angle_sim = $(SIM) sim -f $(GATE_ANGLE_TB_F) $(GATE_CELLS) $(GATE_ANGLE_NETLIST) \
+	--top tb_anm_angle --seed $(GATE_SEED) --threads $(GATE_THREADS) --build-threads $(GATE_THREADS) \
+	-nospecify +case=$(GATE_ANGLE_OUT)/case
+
+.PHONY: gate-angle
+
+gate-angle:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@for file in $(GATE_CELLS); do test -f $$file || { echo "cell model $$file not found"; exit 1; }; done
+	@test "$(words $(GATE_CELLS))" -gt 1 || { echo "no cell models in $(GATE_CELL_DIR)"; exit 1; }
+	@test -f $(GATE_ANGLE_NETLIST) || $(MAKE) --no-print-directory synth-angle
+	@test -f $(GATE_ANGLE_NETLIST) || { echo "netlist $(GATE_ANGLE_NETLIST) not found"; exit 1; }
+	@rm -rf $(GATE_ANGLE_OUT)
+	@mkdir -p $(GATE_ANGLE_OUT)/case
+	$(PYTHON) dv/model/gen_angle_case.py dv/tests/cases/angle/$(GATE_ANGLE_CASE).json $(GATE_ANGLE_OUT)/case \
+		> $(GATE_ANGLE_OUT)/gen.log 2>&1 || { cat $(GATE_ANGLE_OUT)/gen.log; exit 1; }
+	@echo "gate anm_angle $(GATE_ANGLE_CASE): running, log in $(GATE_ANGLE_OUT)/sim.log"
+	@start=$$(date +%s); status=0; \
+	timeout -k 60 $(GATE_TIMEOUT) $(gate_angle_sim) > $(GATE_ANGLE_OUT)/sim.log 2>&1 || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo $$seconds > $(GATE_ANGLE_OUT)/wall_seconds; \
+	if [ $$status -eq 0 ]; then echo pass > $(GATE_ANGLE_OUT)/result; \
+	elif [ $$status -eq 124 ]; then echo "time-out after $(GATE_TIMEOUT) s" > $(GATE_ANGLE_OUT)/result; \
+	else echo "fail (exit $$status)" > $(GATE_ANGLE_OUT)/result; fi; \
+	echo "gate anm_angle $(GATE_ANGLE_CASE): $$(cat $(GATE_ANGLE_OUT)/result), wall time $$seconds s"
+	@$(PYTHON) dv/scripts/summarize.py --runs $(dir $(GATE_ANGLE_OUT)) $(GATE_ANGLE_CASE)
+	@grep -q "^reset checks: " $(GATE_ANGLE_OUT)/sim.log || { echo "sim.log has no reset check line"; exit 1; }

@@ -48,6 +48,7 @@ pnr:
 	$(MAKE) --no-print-directory synth
 	$(MAKE) --no-print-directory synth-angle
 	$(MAKE) --no-print-directory gate
+	$(MAKE) --no-print-directory gate-angle
 
 pnr-report:
 	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
@@ -60,6 +61,7 @@ pnr-angle:
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-flow-,$(PNR_ANGLE_UNITS)) || flows=$$?; \
 	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_ANGLE_UNITS)) && test $$flows -eq 0
 	$(MAKE) --no-print-directory synth-angle
+	$(MAKE) --no-print-directory gate-angle
 
 # One unit: pnr-flow-anm_integ, or pnr-unit UNIT=anm_integ
 pnr-unit: pnr-flow-$(UNIT)
