@@ -11,9 +11,11 @@ the plan review, rows 13 to 16 from the second review, and rows 17 to 21 from
 the review of the clutter map and two-dimensional OS plans, which a reviewer
 with no part in them worked through where they meet the released design. Rows
 22 to 26 come from the same kind of review of the interference blanking plan,
-and rows 27 to 31 from that of the Doppler ambiguity resolution plan.
-The last column names the test, measurement or proof that covers each row, and
-all of them run in CI.
+rows 27 to 31 from that of the Doppler ambiguity resolution plan, and rows 32
+to 36 from that of the angle block plan.
+The last column names the test, measurement or proof that covers each row.
+All of them run in CI, apart from the make targets named there as release
+runs, each of which has a shorter form in CI.
 
 .. list-table::
    :header-rows: 1
@@ -351,3 +353,66 @@ all of them run in CI.
        and just outside the limit) and st_config; the model test of the
        9/8 example; the sequencer bound checker, which recomputes SALIAS
 
+   * - 32
+     - The angle job summed every look of the mask, so a look blanked for
+       interference, or a stagger look whose snapshot came from a cell
+       without the target, put the interferer or noise into the spectrum.
+     - High
+     - The block reads each CFAR record and uses only the looks that it does
+       not mark as blanked, and only look 0 for a stagger record that is
+       neither RESOLVED nor AMBIGUOUS. A record with no look left gets an
+       empty angle record and no snapshot read.
+     - Chained cases chain_blanking and chain_stagger (one scene through
+       both blocks, against both models); angle cases stagger_states and
+       empty_records; the model tests of the looks used; the sequencer
+       checker (snapshot reads only for looks used)
+
+   * - 33
+     - With time-multiplexed transmitters a moving target carries a phase
+       step between transmit slots that depends on its Doppler and fold.
+       Nothing removed it, so virtual elements from different slots
+       cancelled and peaks split.
+     - High
+     - Per-record Doppler compensation from the record's Doppler index,
+       offset and fold, with a transmit slot per channel and a per-job
+       scale, and phasors from a generated quarter-wave table.
+     - Angle cases comp_moving and comp_off_moving, chained case
+       chain_moving (folds from a stagger frame), the calibration unit
+       testbench (every compensation setting against the model), the model
+       test that compensation removes the slot phase, and the accuracy
+       figures of make targets (targets-angle)
+
+   * - 34
+     - With Ne = 1 the elevation neighbours of a bin are the bin itself, so
+       no bin was ever a strict local maximum and no second peak could be
+       found.
+     - High
+     - An axis of length 1 has no neighbours along it, and on an axis of
+       length 2 the one neighbour is compared once.
+     - Angle cases peaks2_128x1 and peaks2_16x2 and every grid_* case
+       (two targets); the peak unit testbench at Ne = 1 and 2; the model
+       tests of the neighbour rule
+
+   * - 35
+     - One table for a four-deep queue. A queued job with another grid
+       could not get its table, because every table write was refused while
+       a job was queued or running, and it ran on the wrong positions.
+     - Medium
+     - Two table banks, each job names one, and a TABLE_DATA access to a
+       bank in use gets PSLVERR. Enabled positions are checked against the
+       job's grid at job start (CFG_ERR.POS).
+     - Angle cases meet_queued_banks (queued jobs on both banks with
+       different grids, writes to a bank in use), meet_table_end and
+       cfg_pos; the register file unit testbench; the register checker (no
+       write to a bank in use)
+
+   * - 36
+     - At one sample a cycle a 128 x 8 look took about 1,100 cycles, so
+       4,096 four-look records took 56 ms against a four-look CFAR frame of
+       about 44 ms, and the companion fell further behind every frame.
+     - Medium
+     - The passes run at two samples a cycle, and the elevation pass of one
+       look overlaps the azimuth pass of the next, 555 cycles a 128 x 8 look.
+     - Angle case throughput_ci (256 four-look records, in make test) and
+       make test-angle-throughput-full (4,096 records of one, two and four
+       looks, 9.11 million cycles for four looks against 12.8 million)
