@@ -125,6 +125,9 @@ def main() -> int:
         with open(table) as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in rows}
+    # Rows that left the table keep their identifiers retired, so new rows
+    # number on from the highest one
+    last = max((int(row["id"][1:]) for row in rows), default=0)
 
     wanted = args.draw.split(",")
     for klass, count in (("control", args.control), ("datapath", args.datapath)):
@@ -146,8 +149,9 @@ def main() -> int:
             name, path, number = entry.split()
             text = Path(path).read_text().splitlines()[int(number) - 1]
             operator, new = mutate(text)
+            last += 1
             rows.append({
-                "id": f"M{len(rows) + 1:02d}",
+                "id": f"M{last:02d}",
                 "unit": name,
                 "class": klass,
                 "file": path,

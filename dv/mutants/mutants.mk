@@ -17,6 +17,15 @@ MTEST_CMAP := cm_modes_shift cm_looks_ranges cm_pooled cm_tc_limits cm_cross_4k 
 MTEST_INTF := bl_abs_two_looks bl_cross_two_looks bl_back_to_back bl_err_mask_write bl_all_columns
 MTEST_DRES := st_two_looks st_ghost_pair st_table_overflow st_cap_one st_walk st_blank_look st_alias_outside st_abort_resolve
 
+# Angle block case sets, run through its own per-case targets
+MTEST_ANGLE_REGS := cfg_fields meet_queued_banks meet_push_full meet_pop_empty meet_irq_w1c
+MTEST_ANGLE_CTL := cfg_fields cfg_pos cfg_check_time abort_config_check abort_mid_job meet_abort_push \
+  watchdog_expiry err_record_read err_record_write err_snapshot_read looks_1to4 adjacent_targets \
+  stagger_states empty_records meet_queued_banks
+MTEST_ANGLE_CAL := comp_moving chan_disabled chan_summed coef_full_range grid_16x2
+MTEST_ANGLE_FFT := grid_16x1 grid_32x8 grid_128x2 looks_1to4
+MTEST_ANGLE_PEAK := adjacent_targets peaks2_16x2 edge_wrap empty_records
+
 # $(call mutant_cases,NAMES): run the cases one after another and fail at the
 # first one that does not pass. MUTANT_FIRST (set per row by run.py) names
 # the cases to run ahead of the others; every case of NAMES still runs.
@@ -25,8 +34,13 @@ mutant_cases = for name in $(call mutant_order,$(1)); do \
 	$(MAKE) --no-print-directory top-$$name && \
 	$(PYTHON) dv/scripts/summarize.py --runs $(TOP_OUT) $$name || exit 1; \
 	done
+mutant_angle_cases = for name in $(call mutant_order,$(1)); do \
+	$(MAKE) --no-print-directory angle-top-$$name && \
+	$(PYTHON) dv/scripts/summarize.py --runs $(ANGLE_OUT) $$name || exit 1; \
+	done
 
-.PHONY: mutants mutants-ci mutants-measure mtest-ctl mtest-axi_wr mtest-rowbuf mtest-gather mtest-integ mtest-decide mtest-peak mtest-cmap mtest-intf mtest-dres
+.PHONY: mutants mutants-ci mutants-measure mtest-ctl mtest-axi_wr mtest-rowbuf mtest-gather mtest-integ mtest-decide mtest-peak mtest-cmap mtest-intf mtest-dres \
+  mtest-angle_regs mtest-angle_ctl mtest-angle_cal mtest-angle_fft mtest-angle_peak
 
 mtest-ctl:
 	$(call mutant_cases,$(MTEST_CTL))
@@ -53,8 +67,23 @@ mtest-intf:
 mtest-dres:
 	$(MAKE) --no-print-directory test-dres
 	$(call mutant_cases,$(MTEST_DRES))
+mtest-angle_regs:
+	$(MAKE) --no-print-directory test-angle_regs
+	$(call mutant_angle_cases,$(MTEST_ANGLE_REGS))
+mtest-angle_ctl:
+	$(call mutant_angle_cases,$(MTEST_ANGLE_CTL))
+mtest-angle_cal:
+	$(MAKE) --no-print-directory test-angle_cal
+	$(call mutant_angle_cases,$(MTEST_ANGLE_CAL))
+mtest-angle_fft:
+	$(MAKE) --no-print-directory test-angle_fft
+	$(call mutant_angle_cases,$(MTEST_ANGLE_FFT))
+mtest-angle_peak:
+	$(MAKE) --no-print-directory test-angle_peak
+	$(call mutant_angle_cases,$(MTEST_ANGLE_PEAK))
 
-# The case sets of the targets above, read by run.py --measure
+# The case sets of the targets above, read by run.py; angle cases carry an
+# angle/ prefix
 .PHONY: mutant-cases
 mutant-cases:
 	@echo "mtest-ctl: $(MTEST_CTL)"
@@ -67,6 +96,11 @@ mutant-cases:
 	@echo "mtest-cmap: $(MTEST_CMAP)"
 	@echo "mtest-intf: $(MTEST_INTF)"
 	@echo "mtest-dres: $(MTEST_DRES)"
+	@echo "mtest-angle_regs: $(addprefix angle/,$(MTEST_ANGLE_REGS))"
+	@echo "mtest-angle_ctl: $(addprefix angle/,$(MTEST_ANGLE_CTL))"
+	@echo "mtest-angle_cal: $(addprefix angle/,$(MTEST_ANGLE_CAL))"
+	@echo "mtest-angle_fft: $(addprefix angle/,$(MTEST_ANGLE_FFT))"
+	@echo "mtest-angle_peak: $(addprefix angle/,$(MTEST_ANGLE_PEAK))"
 
 # Equivalence proof of one surviving row: make mutant-equiv ID=Mnn
 .PHONY: mutant-equiv

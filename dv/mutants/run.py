@@ -113,8 +113,23 @@ def shared_cases():
     return [f"TOP_CASES={CASES}", "TOP_CASES_READY=1"]
 
 
+ANGLE = "angle/"
+
+
+def case_run(name: str):
+    """Make target and result file of one case; angle cases carry ANGLE."""
+    if name.startswith(ANGLE):
+        plain = name[len(ANGLE):]
+        return f"angle-top-{plain}", Path("build/angle-top") / plain / "result"
+    return f"top-{name}", Path("build/top") / name / "result"
+
+
 def generate_cases(names, jobs: int) -> bool:
-    """Generate the named top-level cases in this tree; False on a failure."""
+    """Generate the named top-level cases in this tree; False on a failure.
+
+    Angle cases are generated in each copy, since they take about a second.
+    """
+    names = [name for name in names if not name.startswith(ANGLE)]
     if not names:
         return True
     stamps = [f"build/top-cases/{name}/generated" for name in sorted(names)]
@@ -127,16 +142,20 @@ def generate_cases(names, jobs: int) -> bool:
     return not failed
 
 
+TOPS = (("rtl/anm_cfar.f", "anm_cfar"), ("rtl/anm_angle.f", "anm_angle"))
+
+
 def build_error(root: Path) -> str:
-    """First error of a full-design elaboration of the mutated copy, or ''."""
+    """First error of a full-design elaboration of each top of the mutated copy, or ''."""
     models = (root / "dv/models/models.f").read_text().split()
-    build = subprocess.run(
-        ["slang", "-q", "-f", "rtl/anm_cfar.f", *models, "--top", "anm_cfar"],
-        cwd=root, capture_output=True, text=True)
-    if build.returncode == 0:
-        return ""
-    errors = [line for line in (build.stdout + build.stderr).splitlines() if "error" in line]
-    return errors[0] if errors else "elaboration failed"
+    for file_list, top in TOPS:
+        build = subprocess.run(
+            ["slang", "-q", "-f", file_list, *models, "--top", top],
+            cwd=root, capture_output=True, text=True)
+        if build.returncode != 0:
+            errors = [line for line in (build.stdout + build.stderr).splitlines() if "error" in line]
+            return errors[0] if errors else f"elaboration of {top} failed"
+    return ""
 
 
 def measure_row(row, files, work: Path, cases):
@@ -148,13 +167,14 @@ def measure_row(row, files, work: Path, cases):
     killers = []
     if row["test"] in cases:
         for name in cases[row["test"]]:
+            target, result = case_run(name)
             start = time.monotonic()
-            subprocess.run(["make", "--no-print-directory", f"top-{name}", *shared_cases()],
+            subprocess.run(["make", "--no-print-directory", target, *shared_cases()],
                            cwd=root, capture_output=True, text=True)
             took = time.monotonic() - start
-            result = root / "build" / "top" / name / "result"
+            result = root / result
             if not result.exists() or result.read_text().strip() != "pass":
-                killers.append((took, name))
+                killers.append((took, name.removeprefix(ANGLE)))
     shutil.rmtree(root / "build" / "sim-cache", ignore_errors=True)
     return row["id"], [name for _, name in sorted(killers)]
 
