@@ -181,8 +181,10 @@ used, so both run modulo 2^60: first u times rho[l], with u sign-extended to
 four 16-bit digits and rho[l] as two digits, and then that product times S. A
 multiply needs the seven digit products whose shift is at most three digits,
 four with the low digit of the second operand and three with the high one. They
-are issued one a cycle into an operand register, multiplied into a product
-register and accumulated one stage later, so a multiply takes ten cycles.
+are issued one a cycle into an operand register, multiplied and shifted into a
+product register and accumulated one stage later. The accumulator adds its lower
+30 bits first and takes their carry into the upper 30 bits a cycle later, so a
+multiply takes eleven cycles.
 
 The phases of slots 0 to 15 then follow by repeated addition,
 phi = s psi mod 2^32, so no slot needs a multiply, and
@@ -191,7 +193,7 @@ k = ((phi + 2^21) >> 22) mod 1024 indexes the quarter table.
 to Q[256]. We read it twice a cycle, at r and 256 - r, and set the signs from
 the quadrant q as the specification's table does. All 16 slots are formed
 whatever SLOTS is. With COMP = 0, psi is forced to 0, so every phasor is
-(32768, 0) and the samples pass unchanged. A look's phasors take about 41
+(32768, 0) and the samples pass unchanged. A look's phasors take about 43
 cycles, against 193 for its channels. They go into one of two phasor banks of
 16 slots, so the phasors of look n+1 are formed while the channels of look n
 flow. A bank stays full from the start of its look until the following look
@@ -236,10 +238,14 @@ lands in the upper-half RAM at address 64 x 3 + 6 = 198. On a 16 x 2 grid only
 pairs 0 to 7 of rows 0 and 1 are used.
 
 Channels at one position are summed, so ``anm_angle_cal_grid`` writes the grid
-by read-modify-write over three stages: the read, the RAM data, and the add and
-write. A channel's read cannot see the writes of the two channels just ahead of
-it, so those two writes are kept in forwarding registers, and a matching
-address takes the newer one. Two channels at one position in consecutive cycles
+by read-modify-write over three stages: the read, the RAM data and the add, and
+the write. A channel's read cannot see the writes of the two channels just ahead
+of it, so the add takes their sums from the write stage and from a register
+behind it, the newer one winning. The address compare that picks the source is
+made in the read stage against the two channels ahead and registered, so the
+add starts from a registered choice. Each RAM takes its own registered copy of
+the sum, address and write enable, because the adder could not drive the write
+pins of all sixteen macros. Two channels at one position in consecutive cycles
 therefore add correctly at full rate.
 
 Positions that no enabled channel writes must read 0, and clearing 512 words at
@@ -380,8 +386,10 @@ of a record writes its power, each later look adds to what the banks hold, and
 the last look adds without writing and hands the sums on in transfer order. One
 buffer therefore serves every record, and the next record's first look may write
 it while the sums of the record before are still being searched. The pipeline
-has six stages and never stalls. A look is at least eight transfers, so the next
-look reads a bin at least five cycles after its write, and no bypass is needed.
+has seven stages and never stalls. The 49-bit sums of the last two stages are
+formed a half at a time, the lower half a stage ahead of the upper one. A look is
+at least eight transfers, so the next look reads a bin at least four cycles after
+its write, and no bypass is needed.
 
 Local-maximum search
 --------------------
@@ -409,9 +417,11 @@ Offsets, dB and the record
 When the search of a record is done, ``anm_angle_peak_finish`` issues peak 1 and
 then peak 2 into one azimuth interpolator, one elevation interpolator and one
 logarithm, so a record can start there every other cycle. Each interpolator is
-the CFAR block's ``anm_interp`` with its value width set to 49 bits, which forms
-the parabolic offset with one restoring quotient bit a stage and gives it 16
-cycles later. The elevation offset is forced to 0 for Ne <= 2. DB comes from the shared
+the CFAR block's ``anm_interp`` with its value width set to 49 bits and its
+SPLIT parameter set. It forms the parabolic offset with one restoring quotient
+bit every two stages, the lower half of each subtract a stage ahead of the upper
+half, and gives it 31 cycles later, where the CFAR block's 34-bit instances take
+16. The elevation offset is forced to 0 for Ne <= 2. DB comes from the shared
 ``anm_log2`` with a 49-bit input, 6 bits of exponent and 18 of fraction, and one
 multiply by 3,156,528 with the rounding of the specification. The second-peak
 test P2 2^16 >= THR P1 runs beside them, and the two peaks meet at the end of
@@ -428,7 +438,7 @@ Only the first transfer of a record's last look can wait for the search, and
 only while the search is still busy with the record before, because earlier
 looks touch only the power buffer. The search of one record therefore overlaps
 the next record's first look. From a record's last transfer to its angle record
-beat takes 41 cycles at 128 x 8 and 38 at 16 x 1, as measured by the peak unit
+beat takes 57 cycles at 128 x 8 and 54 at 16 x 1, as measured by the peak unit
 testbench, and at 128 x 8 the transform is never stalled.
 
 
@@ -526,11 +536,11 @@ T\ :sub:`chk` + 3      The 192 channel entry reads of the config check, one a cy
 (n + 5) R              The record's own read and its n snapshot reads, each of which
                        may wait on AR behind the reads of the four later records that
                        ctl may have read ahead
-n T\ :sub:`look`       Each look through phasors (about 41 cycles), channels and grid
+n T\ :sub:`look`       Each look through phasors (about 43 cycles), channels and grid
                        (193 and 17), and the FFT (620 cycles to its first output at
                        128 x 8, then Na Ne/2 transfers), well inside 2 Na Ne + 400
 T\ :sub:`rec`          The power pipeline, the search flush, the finish pipeline and
-                       the record beat, 41 cycles after the last transfer at 128 x 8,
+                       the record beat, 57 cycles after the last transfer at 128 x 8,
                        inside 2 Na Ne + 200
 W + 32                 The angle record write and its response, and 32 cycles for the
                        handovers between ctl, cal, the FFT and peak
@@ -552,28 +562,41 @@ Unit            Operation                     As built
 ==============  ============================  ================================================
 cal phasor      u rho S modulo 2^60           One 16 x 16 multiplier, seven digit products a
                                               multiply, registered before and after the
-                                              multiplier, once per look
+                                              multiplier, once per look, accumulated in
+                                              30-bit halves a cycle apart
 cal channel     I C, Q N, Q C, I N (16 x 17)  Four products in one stage, sums and rounding
                                               in the next
 cal channel     a CR, b CI, a CI, b CR        Four products in one stage, sums, rounding and
                 (17 x 16)                     saturation in the next
-cal grid        24-bit read-modify-write      Read, data, and add-and-write stages with two
-                                              forwarding registers
-fft stage       Difference times twiddle      The twiddle split into a signed high part and
-                (25 x 18)                     an unsigned low part of 9 bits each, so four
-                                              25 x 9 and four 25 x 10 products, summed with
-                                              the rounding constant in the rounding stage
+cal grid        24-bit read-modify-write      Read with the registered forwarding choice,
+                                              data and add, and write from a copy of the
+                                              sum for each RAM
+fft stage       Difference times twiddle      The difference split into a signed high part
+                (25 x 18)                     of 12 bits and an unsigned low part of 13, the
+                                              twiddle into a signed high part and an unsigned
+                                              low part of 9 bits each, so sixteen products of
+                                              at most 14 x 10 bits, summed with the rounding
+                                              constant in the rounding stage. Stages with four
+                                              or more butterflies a block keep a twiddle copy
+                                              for each difference.
 peak power      Squares of 25-bit magnitudes  25 x 12 and 25 x 13 products, joined in the next
-                                              stage, then the bin sum and the look sum in a
-                                              stage each
+                                              stage, then the bin sum and the look sum over
+                                              three stages in 25-bit and 24-bit halves
 peak search     16 compares of 49 bits, then  The tests in the tap cycle, the merge in the
-                the merge                     next
-peak finish     THR P1 (16 x 49)              16 x 24 and 16 x 25 halves, joined in the next
-                                              stage, compared in the third
+                the merge                     next. Grid position tags ride the delay line,
+                                              and each sized neighbour has its own copy of
+                                              the elevation size.
+peak finish     THR P1 (16 x 49)              Eight products of a THR nibble and a half of
+                                              P1, summed into the two halves in the next
+                                              stage, joined in the third, compared in the
+                                              fourth
 peak finish     G 3,156,528 (24 x 22)         11 x 22 and 13 x 22 products, joined with the
                                               rounding constant in the next stage
 anm_interp      Parabolic offset              Curvature over two stages, then one restoring
-                                              quotient bit a stage
+                                              quotient bit a stage. With SPLIT (peak) every
+                                              carry chain is cut in halves a stage apart,
+                                              so the curvature takes four stages and each
+                                              quotient bit two.
 anm_log2        Base-2 logarithm              Leading one, table and interpolation over five
                                               stages
 ==============  ============================  ================================================
@@ -612,12 +635,12 @@ Unit               Flop bits   Largest parts
 =================  ==========  ===================================================
 regs               7,500       Channel entries 5,760, job queue 4 x 281
 ctl                700
-cal                4,800       Written flags 2,048, phasor banks 1,088
-fft                16,600      Delay lines about 7,000, butterfly registers about
-                               5,700, output FIFO 3,250, reorder 800
-peak               9,600       Search 3,300, the two interpolators 3,200
+cal                5,000       Written flags 2,048, phasor banks 1,088
+fft                18,000      Delay lines about 7,000, butterfly registers about
+                               7,100, output FIFO 3,250, reorder 800
+peak               15,000      Search 3,300, the two interpolators 7,500
 axi_rd and axi_wr  9,700       Record pool and write buffer 2,048 each
-Total              48,800
+Total              55,800
 =================  ==========  ===================================================
 
 

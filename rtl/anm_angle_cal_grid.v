@@ -45,7 +45,15 @@ module anm_angle_cal_grid (
   localparam INDEX_W = ADDR_W + 2;
   localparam POSITIONS = 2 * DEPTH;
 
-  // Stage 0: read the position
+  // Stage 0: read the position, and find which value the add will take.
+  // The read misses the writes of the two channels ahead, which are then in
+  // stages 1 and 2, so we compare against them here and register the
+  // choice. Each part of the add gets its own copy of the choice.
+  localparam SOURCES = 6;
+  localparam SOURCE_NEAR = 0;
+  localparam SOURCE_FAR = 1;
+  localparam SOURCE_RAM = 2;
+
   wire [ADDR_W-1:0] acc_addr = {acc_row, acc_pair};
   wire [INDEX_W-1:0] acc_index = {acc_buf, acc_half, acc_addr};
   wire acc_read = acc_valid && acc_en;
@@ -56,9 +64,22 @@ module anm_angle_cal_grid (
   reg rd_en_reg;
   reg rd_end_reg;
   reg [INDEX_W-1:0] rd_index_reg;
-  reg rd_written_reg;
   reg [Y_W-1:0] rd_re_reg;
   reg [Y_W-1:0] rd_im_reg;
+  (* keep *) reg [SOURCES-1:0] rd_source_re_reg;
+  (* keep *) reg [SOURCES-1:0] rd_source_im_reg;
+
+  reg sum_valid_reg;
+  reg sum_en_reg;
+  reg [INDEX_W-1:0] sum_index_reg;
+  wire sum_write = sum_valid_reg && sum_en_reg;
+
+  wire near_hit = rd_valid_reg && rd_en_reg && (rd_index_reg == acc_index);
+  wire far_hit = sum_write && (sum_index_reg == acc_index);
+  wire acc_written = written[acc_buf][{acc_half, acc_addr}];
+  wire from_ram = acc_written && !near_hit && !far_hit;
+  wire [3:0] acc_ram = 4'b0001 << acc_index[INDEX_W-1:INDEX_W-2];
+  wire [SOURCES-1:0] acc_source = {{4{from_ram}} & acc_ram, far_hit && !near_hit, near_hit};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -70,26 +91,45 @@ module anm_angle_cal_grid (
 
   always @(posedge clk) begin
     if (acc_valid) begin
-      rd_en_reg      <= acc_en;
-      rd_end_reg     <= acc_end;
-      rd_index_reg   <= acc_index;
-      rd_written_reg <= written[acc_buf][{acc_half, acc_addr}];
-      rd_re_reg      <= acc_re;
-      rd_im_reg      <= acc_im;
+      rd_en_reg        <= acc_en;
+      rd_end_reg       <= acc_end;
+      rd_index_reg     <= acc_index;
+      rd_re_reg        <= acc_re;
+      rd_im_reg        <= acc_im;
+      rd_source_re_reg <= acc_source;
+      rd_source_im_reg <= acc_source;
     end
   end
 
-  // Stage 1: RAM data
+  // Stage 1: RAM data and the add. A position no channel has written since
+  // the clear reads 0.
   wire [CPLX_W-1:0] ram_rd_data[0:3];
+  reg [CPLX_W-1:0] sum_data_reg;
+  reg [CPLX_W-1:0] far_data_reg;
 
-  reg sum_valid_reg;
-  reg sum_en_reg;
+  reg [GRID_W-1:0] old_re;
+  reg [GRID_W-1:0] old_im;
+  integer s;
+
+  always @(*) begin
+    old_re = ({GRID_W{rd_source_re_reg[SOURCE_NEAR]}} & sum_data_reg[GRID_W-1:0]) |
+        ({GRID_W{rd_source_re_reg[SOURCE_FAR]}} & far_data_reg[GRID_W-1:0]);
+    old_im = ({GRID_W{rd_source_im_reg[SOURCE_NEAR]}} & sum_data_reg[CPLX_W-1:GRID_W]) |
+        ({GRID_W{rd_source_im_reg[SOURCE_FAR]}} & far_data_reg[CPLX_W-1:GRID_W]);
+    for (s = 0; s < 4; s = s + 1) begin
+      old_re = old_re | ({GRID_W{rd_source_re_reg[SOURCE_RAM+s]}} & ram_rd_data[s][GRID_W-1:0]);
+      old_im = old_im |
+          ({GRID_W{rd_source_im_reg[SOURCE_RAM+s]}} & ram_rd_data[s][CPLX_W-1:GRID_W]);
+    end
+  end
+
+  wire [GRID_W-1:0] new_re = old_re + {{(GRID_W - Y_W) {rd_re_reg[Y_W-1]}}, rd_re_reg};
+  wire [GRID_W-1:0] new_im = old_im + {{(GRID_W - Y_W) {rd_im_reg[Y_W-1]}}, rd_im_reg};
+  wire [CPLX_W-1:0] new_value = {new_im, new_re};
+
+  // Stage 2: write. The RAMs take their own copies of the sum, so that the
+  // adder never drives the wide load of the macro pins.
   reg sum_end_reg;
-  reg [INDEX_W-1:0] sum_index_reg;
-  reg sum_written_reg;
-  reg [CPLX_W-1:0] sum_old_reg;
-  reg [Y_W-1:0] sum_re_reg;
-  reg [Y_W-1:0] sum_im_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -101,51 +141,12 @@ module anm_angle_cal_grid (
 
   always @(posedge clk) begin
     if (rd_valid_reg) begin
-      sum_en_reg      <= rd_en_reg;
-      sum_end_reg     <= rd_end_reg;
-      sum_index_reg   <= rd_index_reg;
-      sum_written_reg <= rd_written_reg;
-      sum_old_reg     <= ram_rd_data[rd_index_reg[INDEX_W-1:INDEX_W-2]];
-      sum_re_reg      <= rd_re_reg;
-      sum_im_reg      <= rd_im_reg;
+      sum_en_reg    <= rd_en_reg;
+      sum_end_reg   <= rd_end_reg;
+      sum_index_reg <= rd_index_reg;
+      sum_data_reg  <= new_value;
     end
-  end
-
-  // Stage 2: add and write. The read two cycles ago missed the writes of
-  // the last two cycles, so those are taken from the forwarding registers.
-  reg near_valid_reg;
-  reg [INDEX_W-1:0] near_index_reg;
-  reg [CPLX_W-1:0] near_data_reg;
-  reg far_valid_reg;
-  reg [INDEX_W-1:0] far_index_reg;
-  reg [CPLX_W-1:0] far_data_reg;
-
-  wire sum_write = sum_valid_reg && sum_en_reg;
-  wire from_near = near_valid_reg && (near_index_reg == sum_index_reg);
-  wire from_far = far_valid_reg && (far_index_reg == sum_index_reg);
-  wire [CPLX_W-1:0] stored = sum_written_reg ? sum_old_reg : {CPLX_W{1'b0}};
-  wire [CPLX_W-1:0] old_value = from_near ? near_data_reg : from_far ? far_data_reg : stored;
-  wire [GRID_W-1:0] new_re = old_value[GRID_W-1:0] +
-      {{(GRID_W - Y_W) {sum_re_reg[Y_W-1]}}, sum_re_reg};
-  wire [GRID_W-1:0] new_im = old_value[CPLX_W-1:GRID_W] +
-      {{(GRID_W - Y_W) {sum_im_reg[Y_W-1]}}, sum_im_reg};
-  wire [CPLX_W-1:0] new_value = {new_im, new_re};
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      near_valid_reg <= 1'b0;
-      far_valid_reg  <= 1'b0;
-    end else begin
-      near_valid_reg <= sum_write;
-      far_valid_reg  <= near_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    near_index_reg <= sum_index_reg;
-    near_data_reg  <= new_value;
-    far_index_reg  <= near_index_reg;
-    far_data_reg   <= near_data_reg;
+    far_data_reg <= sum_data_reg;
   end
 
   // Written flags
@@ -210,7 +211,25 @@ module anm_angle_cal_grid (
       localparam [1:0] RAM_ID = r;
       wire cal_read = acc_read && (acc_index[INDEX_W-1:INDEX_W-2] == RAM_ID);
       wire fft_read = gr_en && (gr_buf == RAM_ID[1]);
-      wire ram_write = sum_write && (sum_index_reg[INDEX_W-1:INDEX_W-2] == RAM_ID);
+      reg ram_write_reg;
+      (* keep *) reg [ADDR_W-1:0] ram_addr_reg;
+      (* keep *) reg [CPLX_W-1:0] ram_data_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          ram_write_reg <= 1'b0;
+        end else begin
+          ram_write_reg <= rd_valid_reg && rd_en_reg &&
+              (rd_index_reg[INDEX_W-1:INDEX_W-2] == RAM_ID);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rd_valid_reg) begin
+          ram_addr_reg <= rd_index_reg[ADDR_W-1:0];
+          ram_data_reg <= new_value;
+        end
+      end
 
       anm_ram_1r1w #(
           .WIDTH (CPLX_W),
@@ -218,9 +237,9 @@ module anm_angle_cal_grid (
           .ADDR_W(ADDR_W)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (ram_write),
-          .wr_addr(sum_index_reg[ADDR_W-1:0]),
-          .wr_data(new_value),
+          .wr_en  (ram_write_reg),
+          .wr_addr(ram_addr_reg),
+          .wr_data(ram_data_reg),
           .rd_en  (cal_read || fft_read),
           .rd_addr(cal_read ? acc_addr : gr_addr),
           .rd_data(ram_rd_data[r])

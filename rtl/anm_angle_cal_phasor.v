@@ -127,25 +127,29 @@ module anm_angle_cal_phasor (
   reg [DIGIT_W-1:0] op_y_reg;
   reg [1:0] op_shift_reg;
   reg prod_valid_reg;
-  reg [2*DIGIT_W-1:0] prod_reg;
-  reg [1:0] prod_shift_reg;
+  reg [PRODUCT_W-1:0] prod_reg;
   reg [PRODUCT_W-1:0] acc_reg;
 
   wire multiplying = (state_reg == S_MUL_RHO) || (state_reg == S_MUL_SCALE);
   wire step_issue = multiplying && (step_reg != STEPS);
-  wire mul_done = multiplying && (step_reg == STEPS) && !op_valid_reg && !prod_valid_reg;
+  reg carry_valid_reg;
+  wire mul_done = multiplying && (step_reg == STEPS) && !op_valid_reg && !prod_valid_reg &&
+      !carry_valid_reg;
   wire step_high = step_reg[STEP_W-1];
   wire [1:0] digit_x = step_reg[1:0];
   wire [1:0] digit_shift = digit_x + {1'b0, step_high};
   wire [PSI_W-1:0] psi = comp ? acc_reg[PRODUCT_W-1:PSI_SHIFT] : {PSI_W{1'b0}};
+  wire [2*DIGIT_W-1:0] digit_product = op_x_reg * op_y_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      op_valid_reg   <= 1'b0;
-      prod_valid_reg <= 1'b0;
+      op_valid_reg    <= 1'b0;
+      prod_valid_reg  <= 1'b0;
+      carry_valid_reg <= 1'b0;
     end else begin
-      op_valid_reg   <= step_issue;
-      prod_valid_reg <= op_valid_reg;
+      op_valid_reg    <= step_issue;
+      prod_valid_reg  <= op_valid_reg;
+      carry_valid_reg <= prod_valid_reg;
     end
   end
 
@@ -156,32 +160,42 @@ module anm_angle_cal_phasor (
       op_shift_reg <= digit_shift;
     end
     if (op_valid_reg) begin
-      prod_reg       <= op_x_reg * op_y_reg;
-      prod_shift_reg <= op_shift_reg;
+      prod_reg <= {{(PRODUCT_W - 2 * DIGIT_W) {1'b0}}, digit_product} << {op_shift_reg, 4'd0};
     end
   end
 
-  wire [PRODUCT_W-1:0] prod_shifted = {{(PRODUCT_W - 2 * DIGIT_W) {1'b0}}, prod_reg} <<
-      {prod_shift_reg, 4'd0};
+  // The accumulate is split in halves, and the carry out of the lower half
+  // goes into the upper half a cycle later, because one carry chain over all
+  // 60 bits misses the clock. A multiply therefore ends a cycle after its
+  // last product, when that carry is in.
+  localparam ACC_LOW_W = PRODUCT_W / 2;
+  localparam ACC_HIGH_W = PRODUCT_W - ACC_LOW_W;
+
+  reg acc_carry_reg;
+  wire [PRODUCT_W-1:0] addend = prod_valid_reg ? prod_reg : {PRODUCT_W{1'b0}};
+  wire [ACC_LOW_W:0] acc_low = {1'b0, acc_reg[ACC_LOW_W-1:0]} + {1'b0, addend[ACC_LOW_W-1:0]};
+  wire [ACC_HIGH_W-1:0] acc_high = acc_reg[PRODUCT_W-1:ACC_LOW_W] +
+      addend[PRODUCT_W-1:ACC_LOW_W] + {{(ACC_HIGH_W - 1) {1'b0}}, acc_carry_reg};
 
   always @(posedge clk) begin
     if (state_reg == S_LOAD) begin
-      mul_x_reg <= {{(OPERAND_W - U_W) {u_reg[U_W-1]}}, u_reg};
-      mul_y_reg <= {{(SCALE_W - RHO_W) {1'b0}}, rho};
-      step_reg  <= {STEP_W{1'b0}};
-      acc_reg   <= {PRODUCT_W{1'b0}};
+      mul_x_reg     <= {{(OPERAND_W - U_W) {u_reg[U_W-1]}}, u_reg};
+      mul_y_reg     <= {{(SCALE_W - RHO_W) {1'b0}}, rho};
+      step_reg      <= {STEP_W{1'b0}};
+      acc_reg       <= {PRODUCT_W{1'b0}};
+      acc_carry_reg <= 1'b0;
     end else if (state_reg == S_MUL_RHO && mul_done) begin
-      mul_x_reg <= {{(OPERAND_W - PRODUCT_W) {1'b0}}, acc_reg};
-      mul_y_reg <= scale;
-      step_reg  <= {STEP_W{1'b0}};
-      acc_reg   <= {PRODUCT_W{1'b0}};
+      mul_x_reg     <= {{(OPERAND_W - PRODUCT_W) {1'b0}}, acc_reg};
+      mul_y_reg     <= scale;
+      step_reg      <= {STEP_W{1'b0}};
+      acc_reg       <= {PRODUCT_W{1'b0}};
+      acc_carry_reg <= 1'b0;
     end else begin
       if (step_issue) begin
         step_reg <= step_reg + 1'b1;
       end
-      if (prod_valid_reg) begin
-        acc_reg <= acc_reg + prod_shifted;
-      end
+      acc_reg       <= {acc_high, acc_low[ACC_LOW_W-1:0]};
+      acc_carry_reg <= acc_low[ACC_LOW_W];
     end
   end
 

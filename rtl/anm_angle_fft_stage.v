@@ -35,13 +35,16 @@ module anm_angle_fft_stage #(
   localparam CW = `ANG_FFT_CPLX_W;
   localparam TW_W = `ANG_TW_W;
   localparam TW_SPLIT = TW_W / 2;
-  localparam LOW_W = W + TW_SPLIT + 1;
-  localparam HIGH_W = W + TW_W - TW_SPLIT;
+  localparam DIFF_LOW_W = 13;
+  localparam PARTS = 4;
+  localparam PART_PROD_W = DIFF_LOW_W + TW_SPLIT + 2;
   localparam SUM_W = W + TW_W + 1;
   localparam HALF_LOG2 = $clog2(HALF);
   localparam COUNT_W = (HALF_LOG2 > 0) ? HALF_LOG2 : 1;
   localparam TW_SHIFT = `ANG_TW_IDX_W - HALF_LOG2;
   localparam signed [SUM_W-1:0] ROUND = 1 << 15;
+
+  integer k;
 
   // Butterfly inputs
   wire [TAG_W-1:0] pair_tag;
@@ -152,80 +155,128 @@ module anm_angle_fft_stage #(
   reg [CW-1:0] s1_sum_reg;
   reg signed [W-1:0] s1_diff_re_reg;
   reg signed [W-1:0] s1_diff_im_reg;
-  reg signed [TW_W-1:0] s1_wc_reg;
-  reg signed [TW_W-1:0] s1_ws_reg;
-
   always @(posedge clk) begin
     s1_sum_reg     <= {a_im + b_im, a_re + b_re};
     s1_diff_re_reg <= a_re - b_re;
     s1_diff_im_reg <= a_im - b_im;
-    s1_wc_reg      <= tw_c;
-    s1_ws_reg      <= tw_s;
   end
 
-  // Stage 2: products with both halves of each twiddle, so that no
-  // multiplier is wider than 25 x 10 bits. A twiddle w is HIGH*2^9 + LOW,
-  // with HIGH signed and LOW unsigned.
-  wire signed [TW_SPLIT:0] wc_low = {1'b0, s1_wc_reg[TW_SPLIT-1:0]};
-  wire signed [TW_SPLIT:0] ws_low = {1'b0, s1_ws_reg[TW_SPLIT-1:0]};
-  wire signed [TW_W-TW_SPLIT-1:0] wc_high = s1_wc_reg[TW_W-1:TW_SPLIT];
-  wire signed [TW_W-TW_SPLIT-1:0] ws_high = s1_ws_reg[TW_W-1:TW_SPLIT];
+  // With four or more butterflies a block, each difference gets its own copy
+  // of the twiddle, so that a twiddle bit drives the partial products of one
+  // multiplier pair only. Smaller stages have at most two twiddles, which
+  // synthesis folds into the products, so they keep one copy.
+  wire signed [TW_W-1:0] wc_re;
+  wire signed [TW_W-1:0] ws_re;
+  wire signed [TW_W-1:0] wc_im;
+  wire signed [TW_W-1:0] ws_im;
+
+  generate
+    if (HALF >= 4) begin : g_tw_copies
+      (* keep *) reg [TW_W-1:0] s1_wc_re_reg;
+      (* keep *) reg [TW_W-1:0] s1_ws_re_reg;
+      (* keep *) reg [TW_W-1:0] s1_wc_im_reg;
+      (* keep *) reg [TW_W-1:0] s1_ws_im_reg;
+
+      always @(posedge clk) begin
+        s1_wc_re_reg <= tw_c;
+        s1_ws_re_reg <= tw_s;
+        s1_wc_im_reg <= tw_c;
+        s1_ws_im_reg <= tw_s;
+      end
+
+      assign wc_re = s1_wc_re_reg;
+      assign ws_re = s1_ws_re_reg;
+      assign wc_im = s1_wc_im_reg;
+      assign ws_im = s1_ws_im_reg;
+    end else begin : g_tw_shared
+      reg signed [TW_W-1:0] s1_wc_reg;
+      reg signed [TW_W-1:0] s1_ws_reg;
+
+      always @(posedge clk) begin
+        s1_wc_reg <= tw_c;
+        s1_ws_reg <= tw_s;
+      end
+
+      assign wc_re = s1_wc_reg;
+      assign ws_re = s1_ws_reg;
+      assign wc_im = s1_wc_reg;
+      assign ws_im = s1_ws_reg;
+    end
+  endgenerate
+
+  // Stage 2: products of both halves of each difference with both halves of
+  // each twiddle, so that no multiplier is wider than 14 x 10 bits. A
+  // difference d is D_HIGH*2^13 + D_LOW and a twiddle w is W_HIGH*2^9 +
+  // W_LOW, the high halves signed and the low halves unsigned. Products of
+  // the whole difference missed the clock behind the recoding of the
+  // twiddle, whose bits each drove a row 25 bits wide.
+  function signed [DIFF_LOW_W:0] diff_half;
+    input [W-1:0] value;
+    input integer half;
+    begin
+      if (half == 0) begin
+        diff_half = {1'b0, value[DIFF_LOW_W-1:0]};
+      end else begin
+        diff_half = {{(2 * DIFF_LOW_W + 1 - W) {value[W-1]}}, value[W-1:DIFF_LOW_W]};
+      end
+    end
+  endfunction
+
+  function signed [TW_SPLIT:0] tw_half;
+    input [TW_W-1:0] value;
+    input integer half;
+    begin
+      if (half == 0) begin
+        tw_half = {1'b0, value[TW_SPLIT-1:0]};
+      end else begin
+        tw_half = {{(2 * TW_SPLIT + 1 - TW_W) {value[TW_W-1]}}, value[TW_W-1:TW_SPLIT]};
+      end
+    end
+  endfunction
 
   reg [TAG_W-1:0] s2_tag_reg;
   reg [CW-1:0] s2_sum_reg;
-  reg signed [LOW_W-1:0] s2_re_c_low_reg;
-  reg signed [LOW_W-1:0] s2_im_s_low_reg;
-  reg signed [LOW_W-1:0] s2_im_c_low_reg;
-  reg signed [LOW_W-1:0] s2_re_s_low_reg;
-  reg signed [HIGH_W-1:0] s2_re_c_high_reg;
-  reg signed [HIGH_W-1:0] s2_im_s_high_reg;
-  reg signed [HIGH_W-1:0] s2_im_c_high_reg;
-  reg signed [HIGH_W-1:0] s2_re_s_high_reg;
+  reg signed [PART_PROD_W-1:0] s2_re_c_reg[0:PARTS-1];
+  reg signed [PART_PROD_W-1:0] s2_im_s_reg[0:PARTS-1];
+  reg signed [PART_PROD_W-1:0] s2_im_c_reg[0:PARTS-1];
+  reg signed [PART_PROD_W-1:0] s2_re_s_reg[0:PARTS-1];
 
+  // Part 2*i+j is half i of the difference times half j of the twiddle
   always @(posedge clk) begin
-    s2_sum_reg       <= s1_sum_reg;
-    s2_re_c_low_reg  <= s1_diff_re_reg * wc_low;
-    s2_im_s_low_reg  <= s1_diff_im_reg * ws_low;
-    s2_im_c_low_reg  <= s1_diff_im_reg * wc_low;
-    s2_re_s_low_reg  <= s1_diff_re_reg * ws_low;
-    s2_re_c_high_reg <= s1_diff_re_reg * wc_high;
-    s2_im_s_high_reg <= s1_diff_im_reg * ws_high;
-    s2_im_c_high_reg <= s1_diff_im_reg * wc_high;
-    s2_re_s_high_reg <= s1_diff_re_reg * ws_high;
+    s2_sum_reg <= s1_sum_reg;
+    for (k = 0; k < PARTS; k = k + 1) begin
+      s2_re_c_reg[k] <= diff_half(s1_diff_re_reg, k / 2) * tw_half(wc_re, k % 2);
+      s2_im_s_reg[k] <= diff_half(s1_diff_im_reg, k / 2) * tw_half(ws_im, k % 2);
+      s2_im_c_reg[k] <= diff_half(s1_diff_im_reg, k / 2) * tw_half(wc_im, k % 2);
+      s2_re_s_reg[k] <= diff_half(s1_diff_re_reg, k / 2) * tw_half(ws_re, k % 2);
+    end
   end
 
   // Stage 3: the partial products and the rounding constant summed, then
   // the shift. The result fits 25 bits, so the top bits of the sums are
   // never read.
-  wire signed [SUM_W-1:0] re_c_low = {
-    {(SUM_W - LOW_W) {s2_re_c_low_reg[LOW_W-1]}}, s2_re_c_low_reg
-  };
-  wire signed [SUM_W-1:0] im_s_low = {
-    {(SUM_W - LOW_W) {s2_im_s_low_reg[LOW_W-1]}}, s2_im_s_low_reg
-  };
-  wire signed [SUM_W-1:0] im_c_low = {
-    {(SUM_W - LOW_W) {s2_im_c_low_reg[LOW_W-1]}}, s2_im_c_low_reg
-  };
-  wire signed [SUM_W-1:0] re_s_low = {
-    {(SUM_W - LOW_W) {s2_re_s_low_reg[LOW_W-1]}}, s2_re_s_low_reg
-  };
-  wire signed [SUM_W-1:0] re_c_high = {
-    {(SUM_W - HIGH_W - TW_SPLIT) {s2_re_c_high_reg[HIGH_W-1]}}, s2_re_c_high_reg, {TW_SPLIT{1'b0}}
-  };
-  wire signed [SUM_W-1:0] im_s_high = {
-    {(SUM_W - HIGH_W - TW_SPLIT) {s2_im_s_high_reg[HIGH_W-1]}}, s2_im_s_high_reg, {TW_SPLIT{1'b0}}
-  };
-  wire signed [SUM_W-1:0] im_c_high = {
-    {(SUM_W - HIGH_W - TW_SPLIT) {s2_im_c_high_reg[HIGH_W-1]}}, s2_im_c_high_reg, {TW_SPLIT{1'b0}}
-  };
-  wire signed [SUM_W-1:0] re_s_high = {
-    {(SUM_W - HIGH_W - TW_SPLIT) {s2_re_s_high_reg[HIGH_W-1]}}, s2_re_s_high_reg, {TW_SPLIT{1'b0}}
-  };
+  function [SUM_W-1:0] placed;
+    input [PART_PROD_W-1:0] product;
+    input integer part;
+    begin
+      placed = {{(SUM_W - PART_PROD_W) {product[PART_PROD_W-1]}}, product} <<
+          ((part / 2) * DIFF_LOW_W + (part % 2) * TW_SPLIT);
+    end
+  endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] round_re = re_c_high + im_s_high + re_c_low + im_s_low + ROUND;
-  wire signed [SUM_W-1:0] round_im = im_c_high - re_s_high + im_c_low - re_s_low + ROUND;
+  reg [SUM_W-1:0] round_re;
+  reg [SUM_W-1:0] round_im;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    round_re = ROUND;
+    round_im = ROUND;
+    for (k = 0; k < PARTS; k = k + 1) begin
+      round_re = round_re + placed(s2_re_c_reg[k], k) + placed(s2_im_s_reg[k], k);
+      round_im = round_im + placed(s2_im_c_reg[k], k) - placed(s2_re_s_reg[k], k);
+    end
+  end
 
   reg [TAG_W-1:0] s3_tag_reg;
   reg [CW-1:0] s3_sum_reg;

@@ -44,12 +44,13 @@ module anm_angle_peak_finish #(
   localparam DB_W = `ANG_DB_W;
   localparam OFFSET_W = `ANG_OFFSET_W;
 
-  // Latencies from the issue stage
-  localparam INTERP_LATENCY = 16;
+  // Latencies from the issue stage. The interpolators split their carry
+  // chains, which adds OFFSET_FRAC + 3 cycles to their 16.
+  localparam INTERP_LATENCY = 16 + `ANM_OFFSET_FRAC + 3;
   localparam LOG_LATENCY = 5;
   localparam DB_LATENCY = LOG_LATENCY + 3;
   localparam DB_DELAY = INTERP_LATENCY - DB_LATENCY;
-  localparam THR_LATENCY = 3;
+  localparam THR_LATENCY = 4;
   // The threshold test starts a cycle before peak 1 issues
   localparam THR_LAST = INTERP_LATENCY + 1 - THR_LATENCY;
 
@@ -57,6 +58,8 @@ module anm_angle_peak_finish #(
   localparam THR_LOW_W = 25;
   localparam THR_HIGH_W = POWER_W - THR_LOW_W;
   localparam THR_PROD_W = POWER_W + THR_W;
+  localparam THR_NIBBLE_W = 4;
+  localparam THR_NIBBLES = THR_W / THR_NIBBLE_W;
 
   // dB scale 2560*log10(2) with 12 fraction bits, product in two halves
   localparam EXP_W = 6;
@@ -119,7 +122,8 @@ module anm_angle_peak_finish #(
   wire elevation_enable = (ne_log2 > 2'd1);
 
   anm_interp #(
-      .VALUE_W(POWER_W)
+      .VALUE_W(POWER_W),
+      .SPLIT  (1)
   ) u_azimuth (
       .clk   (clk),
       .enable(1'b1),
@@ -130,7 +134,8 @@ module anm_angle_peak_finish #(
   );
 
   anm_interp #(
-      .VALUE_W(POWER_W)
+      .VALUE_W(POWER_W),
+      .SPLIT  (1)
   ) u_elevation (
       .clk   (clk),
       .enable(elevation_enable),
@@ -191,32 +196,73 @@ module anm_angle_peak_finish #(
   end
 
   // Second-peak test P2 * 2^16 >= THR * P1
-  reg [THR_HIGH_W+THR_W-1:0] t1_high_reg;
-  reg [THR_LOW_W+THR_W-1:0] t1_low_reg;
+  // Each half of the product takes its own copy of the threshold. It is
+  // static for a job, so the copy a cycle late is harmless, and keep stops
+  // synthesis from joining the copies into one register that drives both.
+  (* keep *) reg [THR_W-1:0] threshold_high_reg;
+  (* keep *) reg [THR_W-1:0] threshold_low_reg;
+
+  always @(posedge clk) begin
+    threshold_high_reg <= threshold;
+    threshold_low_reg  <= threshold;
+  end
+
+  // The threshold drives a partial product row per bit, so it is taken a
+  // nibble at a time to keep the arrays behind that load shallow. Products
+  // of the whole threshold or of a byte missed the clock.
+  reg [THR_HIGH_W+THR_NIBBLE_W-1:0] t1_high_reg[0:THR_NIBBLES-1];
+  reg [THR_LOW_W+THR_NIBBLE_W-1:0] t1_low_reg[0:THR_NIBBLES-1];
   reg [POWER_W-1:0] t1_second_reg;
   reg t1_valid_reg;
   always @(posedge clk) begin
-    t1_high_reg   <= first_power[POWER_W-1:THR_LOW_W] * threshold;
-    t1_low_reg    <= first_power[THR_LOW_W-1:0] * threshold;
+    for (k = 0; k < THR_NIBBLES; k = k + 1) begin
+      t1_high_reg[k] <= first_power[POWER_W-1:THR_LOW_W] *
+          threshold_high_reg[k*THR_NIBBLE_W+:THR_NIBBLE_W];
+      t1_low_reg[k] <= first_power[THR_LOW_W-1:0] * threshold_low_reg[k*THR_NIBBLE_W+:THR_NIBBLE_W];
+    end
     t1_second_reg <= second_power;
     t1_valid_reg  <= second_valid;
   end
 
-  reg [THR_PROD_W-1:0] t2_product_reg;
+  reg [THR_HIGH_W+THR_W-1:0] high_product;
+  reg [ THR_LOW_W+THR_W-1:0] low_product;
+  always @(*) begin
+    high_product = {(THR_HIGH_W + THR_W) {1'b0}};
+    low_product  = {(THR_LOW_W + THR_W) {1'b0}};
+    for (k = 0; k < THR_NIBBLES; k = k + 1) begin
+      high_product = high_product +
+          ({{(THR_W - THR_NIBBLE_W) {1'b0}}, t1_high_reg[k]} << (k * THR_NIBBLE_W));
+      low_product = low_product +
+          ({{(THR_W - THR_NIBBLE_W) {1'b0}}, t1_low_reg[k]} << (k * THR_NIBBLE_W));
+    end
+  end
+
+  reg [THR_HIGH_W+THR_W-1:0] t2_high_reg;
+  reg [THR_LOW_W+THR_W-1:0] t2_low_reg;
   reg [POWER_W-1:0] t2_second_reg;
   reg t2_valid_reg;
   always @(posedge clk) begin
-    t2_product_reg <= {t1_high_reg, {THR_LOW_W{1'b0}}} +
-        {{(THR_PROD_W - THR_LOW_W - THR_W) {1'b0}}, t1_low_reg};
+    t2_high_reg   <= high_product;
+    t2_low_reg    <= low_product;
     t2_second_reg <= t1_second_reg;
-    t2_valid_reg <= t1_valid_reg;
+    t2_valid_reg  <= t1_valid_reg;
+  end
+
+  reg [THR_PROD_W-1:0] t3_product_reg;
+  reg [POWER_W-1:0] t3_second_reg;
+  reg t3_valid_reg;
+  always @(posedge clk) begin
+    t3_product_reg <= {t2_high_reg, {THR_LOW_W{1'b0}}} +
+        {{(THR_PROD_W - THR_LOW_W - THR_W) {1'b0}}, t2_low_reg};
+    t3_second_reg <= t2_second_reg;
+    t3_valid_reg <= t2_valid_reg;
   end
 
   reg [THR_LAST:0] second_pipe_reg;
   always @(posedge clk) begin
     second_pipe_reg <= {
       second_pipe_reg[THR_LAST-1:0],
-      t2_valid_reg && ({t2_second_reg, {THR_W{1'b0}}} >= t2_product_reg)
+      t3_valid_reg && ({t3_second_reg, {THR_W{1'b0}}} >= t3_product_reg)
     };
   end
 

@@ -4,7 +4,8 @@
 // and odd bins in the other, both at the transfer's place in the look. The
 // first look of a record writes its power, later looks add theirs to what
 // the banks hold, and the last look adds without writing and hands the sums
-// on in transfer order.
+// on in transfer order. The 49-bit sums are formed a half at a time, the
+// lower half a stage ahead of the upper one, to keep each carry chain short.
 
 `include "anm_angle_defs.vh"
 
@@ -36,8 +37,10 @@ module anm_angle_peak_power (
   localparam ADDR_W = `ANG_BIN_W - 1;
   localparam DEPTH = `ANG_BINS / 2;
   localparam PARTS = 4;
-  localparam STAGES = 6;
+  localparam STAGES = 7;
   localparam READ_STAGE = 3;
+  localparam SUM_LOW_W = 25;
+  localparam SUM_HIGH_W = POWER_W - SUM_LOW_W;
 
   integer k;
 
@@ -123,14 +126,14 @@ module anm_angle_peak_power (
   end
 
   // Earlier looks' sums, read in stage 3 and taken into stage 5. A look is
-  // at least eight transfers, so the next look reads a bin at least five
-  // cycles after its write in stage 6, and no bypass is needed.
+  // at least eight transfers, so the next look reads a bin at least four
+  // cycles after its write in stage 7, and no bypass is needed.
   wire read_sum = valid_reg[READ_STAGE] && !first_reg[READ_STAGE];
   wire write_sum = valid_reg[STAGES] && !last_reg[STAGES];
   wire [POWER_W-1:0] stored0;
   wire [POWER_W-1:0] stored1;
-  reg [POWER_W-1:0] s6_sum0_reg;
-  reg [POWER_W-1:0] s6_sum1_reg;
+  wire [POWER_W-1:0] sum0_value;
+  wire [POWER_W-1:0] sum1_value;
 
   anm_ram_1r1w #(
       .WIDTH (POWER_W),
@@ -140,7 +143,7 @@ module anm_angle_peak_power (
       .clk    (clk),
       .wr_en  (write_sum),
       .wr_addr(addr_pipe_reg[STAGES]),
-      .wr_data(s6_sum0_reg),
+      .wr_data(sum0_value),
       .rd_en  (read_sum),
       .rd_addr(addr_pipe_reg[READ_STAGE]),
       .rd_data(stored0)
@@ -154,33 +157,73 @@ module anm_angle_peak_power (
       .clk    (clk),
       .wr_en  (write_sum),
       .wr_addr(addr_pipe_reg[STAGES]),
-      .wr_data(s6_sum1_reg),
+      .wr_data(sum1_value),
       .rd_en  (read_sum),
       .rd_addr(addr_pipe_reg[READ_STAGE]),
       .rd_data(stored1)
   );
 
-  // Stage 5: bin powers, and the stored sums held for the add
-  reg [POWER_W-1:0] s5_power0_reg;
-  reg [POWER_W-1:0] s5_power1_reg;
+  // Stage 5: lower halves of the bin powers, and the stored sums held for
+  // the add
+  reg [SUM_LOW_W:0] s5_power0_low_reg;
+  reg [SUM_LOW_W:0] s5_power1_low_reg;
+  reg [SUM_HIGH_W-1:0] s5_square_high_reg[0:PARTS-1];
   reg [POWER_W-1:0] s5_stored0_reg;
   reg [POWER_W-1:0] s5_stored1_reg;
   always @(posedge clk) begin
-    s5_power0_reg  <= s4_square_reg[0] + s4_square_reg[1];
-    s5_power1_reg  <= s4_square_reg[2] + s4_square_reg[3];
+    s5_power0_low_reg <= {1'b0, s4_square_reg[0][SUM_LOW_W-1:0]} +
+        {1'b0, s4_square_reg[1][SUM_LOW_W-1:0]};
+    s5_power1_low_reg <= {1'b0, s4_square_reg[2][SUM_LOW_W-1:0]} +
+        {1'b0, s4_square_reg[3][SUM_LOW_W-1:0]};
+    for (k = 0; k < PARTS; k = k + 1) begin
+      s5_square_high_reg[k] <= s4_square_reg[k][POWER_W-1:SUM_LOW_W];
+    end
     s5_stored0_reg <= first_reg[READ_STAGE+1] ? {POWER_W{1'b0}} : stored0;
     s5_stored1_reg <= first_reg[READ_STAGE+1] ? {POWER_W{1'b0}} : stored1;
   end
 
-  // Stage 6: sums over the looks so far
+  // Stage 6: upper halves of the bin powers, lower halves of the sums over
+  // the looks so far. A carry out of the top bit is dropped, as in one
+  // 49-bit add.
+  reg [SUM_HIGH_W-1:0] s6_power0_high_reg;
+  reg [SUM_HIGH_W-1:0] s6_power1_high_reg;
+  reg [SUM_LOW_W:0] s6_sum0_low_reg;
+  reg [SUM_LOW_W:0] s6_sum1_low_reg;
+  reg [SUM_HIGH_W-1:0] s6_stored0_high_reg;
+  reg [SUM_HIGH_W-1:0] s6_stored1_high_reg;
   always @(posedge clk) begin
-    s6_sum0_reg <= s5_power0_reg + s5_stored0_reg;
-    s6_sum1_reg <= s5_power1_reg + s5_stored1_reg;
+    s6_power0_high_reg  <= s5_square_high_reg[0] + s5_square_high_reg[1] +
+        {{(SUM_HIGH_W - 1) {1'b0}}, s5_power0_low_reg[SUM_LOW_W]};
+    s6_power1_high_reg  <= s5_square_high_reg[2] + s5_square_high_reg[3] +
+        {{(SUM_HIGH_W - 1) {1'b0}}, s5_power1_low_reg[SUM_LOW_W]};
+    s6_sum0_low_reg     <= {1'b0, s5_power0_low_reg[SUM_LOW_W-1:0]} +
+        {1'b0, s5_stored0_reg[SUM_LOW_W-1:0]};
+    s6_sum1_low_reg     <= {1'b0, s5_power1_low_reg[SUM_LOW_W-1:0]} +
+        {1'b0, s5_stored1_reg[SUM_LOW_W-1:0]};
+    s6_stored0_high_reg <= s5_stored0_reg[POWER_W-1:SUM_LOW_W];
+    s6_stored1_high_reg <= s5_stored1_reg[POWER_W-1:SUM_LOW_W];
   end
 
+  // Stage 7: upper halves of the sums
+  reg [SUM_HIGH_W-1:0] s7_sum0_high_reg;
+  reg [SUM_HIGH_W-1:0] s7_sum1_high_reg;
+  reg [ SUM_LOW_W-1:0] s7_sum0_low_reg;
+  reg [ SUM_LOW_W-1:0] s7_sum1_low_reg;
+  always @(posedge clk) begin
+    s7_sum0_high_reg <= s6_power0_high_reg + s6_stored0_high_reg +
+        {{(SUM_HIGH_W - 1) {1'b0}}, s6_sum0_low_reg[SUM_LOW_W]};
+    s7_sum1_high_reg <= s6_power1_high_reg + s6_stored1_high_reg +
+        {{(SUM_HIGH_W - 1) {1'b0}}, s6_sum1_low_reg[SUM_LOW_W]};
+    s7_sum0_low_reg <= s6_sum0_low_reg[SUM_LOW_W-1:0];
+    s7_sum1_low_reg <= s6_sum1_low_reg[SUM_LOW_W-1:0];
+  end
+
+  assign sum0_value = {s7_sum0_high_reg, s7_sum0_low_reg};
+  assign sum1_value = {s7_sum1_high_reg, s7_sum1_low_reg};
+
   assign sum_valid = valid_reg[STAGES] && last_reg[STAGES];
-  assign sum0 = s6_sum0_reg;
-  assign sum1 = s6_sum1_reg;
+  assign sum0 = sum0_value;
+  assign sum1 = sum1_value;
   assign sum_end = end_reg[STAGES];
   assign busy = (valid_reg != {STAGES{1'b0}}) || !first_look_reg;
 

@@ -150,6 +150,20 @@ module anm_angle_peak_search (
     end
   end
 
+  // Where the pair sits in the grid: the even bin in the top row, the odd
+  // bin in the bottom row, and each bin off column 0 or in column Na-1. These
+  // ride along the line as tags, because formed at the tap they would put the
+  // shift by the elevation size in front of the wide neighbour choice.
+  wire [BIN_W-1:0] in_odd_bin = in_bin | ODD;
+  wire [BIN_W-1:0] in_even_column = in_bin >> ne_log2;
+  wire [BIN_W-1:0] in_odd_column = in_odd_bin >> ne_log2;
+  wire in_top = ((in_bin[EL_W-1:0] & el_mask) == {EL_W{1'b0}});
+  wire in_bottom = ((in_odd_bin[EL_W-1:0] & el_mask) == el_mask);
+  wire in_even_left = (in_even_column != {BIN_W{1'b0}});
+  wire in_even_right = (in_even_column[`ANG_AZ_W-1:0] == na_last);
+  wire in_odd_left = (in_odd_column != {BIN_W{1'b0}});
+  wire in_odd_right = (in_odd_column[`ANG_AZ_W-1:0] == na_last);
+
   // Delay line
   reg [POWER_W-1:0] even_reg[0:PAIRS-1];
   reg [POWER_W-1:0] odd_reg[0:PAIRS-1];
@@ -157,12 +171,24 @@ module anm_angle_peak_search (
   reg [TAP:0] tag_even_reg;
   reg [TAP:0] tag_odd_reg;
   reg [TAP:0] tag_end_reg;
+  reg [TAP:0] tag_top_reg;
+  reg [TAP:0] tag_bottom_reg;
+  reg [TAP:0] tag_even_left_reg;
+  reg [TAP:0] tag_even_right_reg;
+  reg [TAP:0] tag_odd_left_reg;
+  reg [TAP:0] tag_odd_right_reg;
 
   always @(posedge clk) begin
     if (push) begin
-      even_reg[0]    <= in_even;
-      odd_reg[0]     <= in_odd;
-      tag_bin_reg[0] <= in_bin;
+      even_reg[0]        <= in_even;
+      odd_reg[0]         <= in_odd;
+      tag_bin_reg[0]     <= in_bin;
+      tag_top_reg        <= {tag_top_reg[TAP-1:0], in_top};
+      tag_bottom_reg     <= {tag_bottom_reg[TAP-1:0], in_bottom};
+      tag_even_left_reg  <= {tag_even_left_reg[TAP-1:0], in_even_left};
+      tag_even_right_reg <= {tag_even_right_reg[TAP-1:0], in_even_right};
+      tag_odd_left_reg   <= {tag_odd_left_reg[TAP-1:0], in_odd_left};
+      tag_odd_right_reg  <= {tag_odd_right_reg[TAP-1:0], in_odd_right};
       for (k = 1; k < PAIRS; k = k + 1) begin
         even_reg[k] <= even_reg[k-1];
         odd_reg[k]  <= odd_reg[k-1];
@@ -198,118 +224,97 @@ module anm_angle_peak_search (
   // Tested pair: even bin (a, e) at age 15, odd bin at age 14
   wire [BIN_W-1:0] even_bin = tag_bin_reg[TAP];
   wire [BIN_W-1:0] odd_bin = even_bin | ODD;
-  wire [BIN_W-1:0] even_column = even_bin >> ne_log2;
-  wire [BIN_W-1:0] odd_column = odd_bin >> ne_log2;
-  wire [EL_W-1:0] even_row = even_bin[EL_W-1:0] & el_mask;
-  wire [EL_W-1:0] odd_row = odd_bin[EL_W-1:0] & el_mask;
-  wire even_top = (even_row == {EL_W{1'b0}});
-  wire odd_bottom = (odd_row == el_mask);
+  wire even_top = tag_top_reg[TAP];
+  wire odd_bottom = tag_bottom_reg[TAP];
+
+  // Each neighbour that moves with the elevation size chooses with its own
+  // copy of the size. The size is static for a job, so the copy a cycle late
+  // is harmless, and keep stops synthesis from joining the copies into one
+  // register whose load would cost over a nanosecond.
+  localparam SIZED = 7;
+
+  (* keep *) reg [2*SIZED-1:0] even_size_reg;
+  (* keep *) reg [2*SIZED-1:0] odd_size_reg;
+
+  always @(posedge clk) begin
+    even_size_reg <= {SIZED{ne_log2}};
+    odd_size_reg  <= {SIZED{ne_log2}};
+  end
+
+  // Age of a neighbour for Ne = 1, 2, 4 and 8
+  function [POWER_W-1:0] by_size;
+    input [1:0] size;
+    input [POWER_W-1:0] ne1;
+    input [POWER_W-1:0] ne2;
+    input [POWER_W-1:0] ne4;
+    input [POWER_W-1:0] ne8;
+    begin
+      case (size)
+        2'd0: by_size = ne1;
+        2'd1: by_size = ne2;
+        2'd2: by_size = ne4;
+        default: by_size = ne8;
+      endcase
+    end
+  endfunction
 
   // Neighbours of the even bin. Its row is even, so its lower neighbour
   // never wraps.
-  reg [POWER_W-1:0] even_left;
-  reg [POWER_W-1:0] even_right;
-  reg [POWER_W-1:0] even_up;
-  reg [POWER_W-1:0] even_down;
-  reg [POWER_W-1:0] even_up_left;
-  reg [POWER_W-1:0] even_up_right;
-  reg [POWER_W-1:0] even_down_left;
-  reg [POWER_W-1:0] even_down_right;
-
-  always @(*) begin
-    even_down = age[14];
-    case (ne_log2)
-      2'd0: begin
-        even_left       = age[16];
-        even_right      = age[14];
-        even_up         = age[16];
-        even_up_left    = age[16];
-        even_up_right   = age[14];
-        even_down_left  = age[16];
-        even_down_right = age[14];
-      end
-      2'd1: begin
-        even_left       = age[17];
-        even_right      = age[13];
-        even_up         = age[14];
-        even_up_left    = age[16];
-        even_up_right   = age[12];
-        even_down_left  = age[16];
-        even_down_right = age[12];
-      end
-      2'd2: begin
-        even_left       = age[19];
-        even_right      = age[11];
-        even_up         = even_top ? age[12] : age[16];
-        even_up_left    = even_top ? age[16] : age[20];
-        even_up_right   = even_top ? age[8] : age[12];
-        even_down_left  = age[18];
-        even_down_right = age[10];
-      end
-      default: begin
-        even_left       = age[23];
-        even_right      = age[7];
-        even_up         = even_top ? age[8] : age[16];
-        even_up_left    = even_top ? age[16] : age[24];
-        even_up_right   = even_top ? age[0] : age[8];
-        even_down_left  = age[22];
-        even_down_right = age[6];
-      end
-    endcase
-  end
+  wire [POWER_W-1:0] even_left = by_size(even_size_reg[1:0], age[16], age[17], age[19], age[23]);
+  wire [POWER_W-1:0] even_right = by_size(even_size_reg[3:2], age[14], age[13], age[11], age[7]);
+  wire [POWER_W-1:0] even_up = by_size(
+      even_size_reg[5:4],
+      age[16],
+      age[14],
+      even_top ? age[12] : age[16],
+      even_top ? age[8] : age[16]
+  );
+  wire [POWER_W-1:0] even_down = age[14];
+  wire [POWER_W-1:0] even_up_left = by_size(
+      even_size_reg[7:6],
+      age[16],
+      age[16],
+      even_top ? age[16] : age[20],
+      even_top ? age[16] : age[24]
+  );
+  wire [POWER_W-1:0] even_up_right = by_size(
+      even_size_reg[9:8], age[14], age[12], even_top ? age[8] : age[12], even_top ? age[0] : age[8]
+  );
+  wire [POWER_W-1:0] even_down_left = by_size(
+      even_size_reg[11:10], age[16], age[16], age[18], age[22]
+  );
+  wire [POWER_W-1:0] even_down_right = by_size(
+      even_size_reg[13:12], age[14], age[12], age[10], age[6]
+  );
 
   // Neighbours of the odd bin. Its row is odd, so its upper neighbour never
   // wraps.
-  reg [POWER_W-1:0] odd_left;
-  reg [POWER_W-1:0] odd_right;
-  reg [POWER_W-1:0] odd_up;
-  reg [POWER_W-1:0] odd_down;
-  reg [POWER_W-1:0] odd_up_left;
-  reg [POWER_W-1:0] odd_up_right;
-  reg [POWER_W-1:0] odd_down_left;
-  reg [POWER_W-1:0] odd_down_right;
-
-  always @(*) begin
-    odd_up = age[15];
-    case (ne_log2)
-      2'd0: begin
-        odd_left       = age[15];
-        odd_right      = age[13];
-        odd_down       = age[13];
-        odd_up_left    = age[15];
-        odd_up_right   = age[13];
-        odd_down_left  = age[15];
-        odd_down_right = age[13];
-      end
-      2'd1: begin
-        odd_left       = age[16];
-        odd_right      = age[12];
-        odd_down       = age[15];
-        odd_up_left    = age[17];
-        odd_up_right   = age[13];
-        odd_down_left  = age[17];
-        odd_down_right = age[13];
-      end
-      2'd2: begin
-        odd_left       = age[18];
-        odd_right      = age[10];
-        odd_down       = odd_bottom ? age[17] : age[13];
-        odd_up_left    = age[19];
-        odd_up_right   = age[11];
-        odd_down_left  = odd_bottom ? age[21] : age[17];
-        odd_down_right = odd_bottom ? age[13] : age[9];
-      end
-      default: begin
-        odd_left       = age[22];
-        odd_right      = age[6];
-        odd_down       = odd_bottom ? age[21] : age[13];
-        odd_up_left    = age[23];
-        odd_up_right   = age[7];
-        odd_down_left  = odd_bottom ? age[29] : age[21];
-        odd_down_right = odd_bottom ? age[13] : age[5];
-      end
-    endcase
-  end
+  wire [POWER_W-1:0] odd_left = by_size(odd_size_reg[1:0], age[15], age[16], age[18], age[22]);
+  wire [POWER_W-1:0] odd_right = by_size(odd_size_reg[3:2], age[13], age[12], age[10], age[6]);
+  wire [POWER_W-1:0] odd_up = age[15];
+  wire [POWER_W-1:0] odd_down = by_size(
+      odd_size_reg[5:4],
+      age[13],
+      age[15],
+      odd_bottom ? age[17] : age[13],
+      odd_bottom ? age[21] : age[13]
+  );
+  wire [POWER_W-1:0] odd_up_left = by_size(odd_size_reg[7:6], age[15], age[17], age[19], age[23]);
+  wire [POWER_W-1:0] odd_up_right = by_size(odd_size_reg[9:8], age[13], age[13], age[11], age[7]);
+  wire [POWER_W-1:0] odd_down_left = by_size(
+      odd_size_reg[11:10],
+      age[15],
+      age[17],
+      odd_bottom ? age[21] : age[17],
+      odd_bottom ? age[29] : age[21]
+  );
+  wire [POWER_W-1:0] odd_down_right = by_size(
+      odd_size_reg[13:12],
+      age[13],
+      age[13],
+      odd_bottom ? age[13] : age[9],
+      odd_bottom ? age[13] : age[5]
+  );
 
   // Neighbour rule: a neighbour that comes earlier in bin order wins a tie.
   // The left column is earlier except at a = 0, the right column only at
@@ -319,10 +324,10 @@ module anm_angle_peak_search (
   localparam NEIGHBOURS = 8;
   localparam [NEIGHBOURS-1:0] AZIMUTH_ONLY = 8'b0000_0011;
 
-  wire even_left_earlier = (even_column != {BIN_W{1'b0}});
-  wire even_right_earlier = (even_column[`ANG_AZ_W-1:0] == na_last);
-  wire odd_left_earlier = (odd_column != {BIN_W{1'b0}});
-  wire odd_right_earlier = (odd_column[`ANG_AZ_W-1:0] == na_last);
+  wire even_left_earlier = tag_even_left_reg[TAP];
+  wire even_right_earlier = tag_even_right_reg[TAP];
+  wire odd_left_earlier = tag_odd_left_reg[TAP];
+  wire odd_right_earlier = tag_odd_right_reg[TAP];
   wire [POWER_W-1:0] even_centre = age[2*TAP+1];
   wire [POWER_W-1:0] odd_centre = age[2*TAP];
   wire [NEIGHBOURS-1:0] present = ne_one ? AZIMUTH_ONLY : {NEIGHBOURS{1'b1}};
