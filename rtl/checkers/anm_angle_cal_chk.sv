@@ -30,10 +30,16 @@ module anm_angle_cal_chk (
     input logic                       gr_en,
     input logic                       gr_buf,
     input logic [                1:0] buf_write,
+    input logic                       look_start,
+    input logic                       clear_buf,
+    input logic                       issue_buf,
+    input logic                       grid_done,
+    input logic                       grid_done_buf,
     input logic                       idle
 );
 
   localparam int BEATS = `ANG_SNAP_BEATS;
+  localparam int CHANNELS = `ANG_CHANNELS;
   localparam int DEPTH = 8;
   localparam int COUNT_W = $clog2(DEPTH) + 1;
 
@@ -116,6 +122,54 @@ module anm_angle_cal_chk (
   a_free_owned :
   assert property (@(posedge clk) disable iff (!rst_n) buf_free |-> fft_owns_reg[buf_free_id])
   else $error("angle_cal: buf_free for a buffer the transform does not own");
+
+  // Buffer fill: a look start clears the buffer, its 192 channels are issued
+  // and the grid then reports it complete. Only such a buffer is offered, and
+  // only a buffer being filled is written. unwind drops the fill.
+  logic [1:0] filling_reg;
+  logic [1:0] filled_reg;
+  logic [7:0] issued_reg  [2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      filling_reg <= 2'b00;
+      filled_reg  <= 2'b00;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (look_start && clear_buf == 1'(b)) begin
+          filling_reg[b] <= 1'b1;
+          issued_reg[b]  <= '0;
+        end else if (cal_chan_en && issue_buf == 1'(b)) begin
+          issued_reg[b] <= issued_reg[b] + 8'd1;
+        end
+        if (grid_done && grid_done_buf == 1'(b)) begin
+          filling_reg[b] <= 1'b0;
+          filled_reg[b]  <= 1'b1;
+        end
+        if (look_fire && look_buf == 1'(b)) filled_reg[b] <= 1'b0;
+      end
+    end
+  end
+
+  wire [1:0] clear_now = {look_start && clear_buf, look_start && !clear_buf};
+
+  a_clear_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    look_start |-> !fft_owns_reg[clear_buf] && !filling_reg[clear_buf] && !filled_reg[clear_buf])
+  else $error("angle_cal: look started in a buffer that is not free");
+
+  a_write_filling :
+  assert property (@(posedge clk) disable iff (!rst_n) (buf_write & ~filling_reg & ~clear_now) == 2'b00)
+  else $error("angle_cal: write to a buffer outside its fill");
+
+  a_fill_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grid_done |-> filling_reg[grid_done_buf] && issued_reg[grid_done_buf] == 8'(CHANNELS))
+  else $error("angle_cal: grid complete without all 192 channels of its look");
+
+  a_offer_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) look_valid |-> filled_reg[look_buf])
+  else $error("angle_cal: look offered in a buffer not filled since its release");
 
   a_read_owned :
   assert property (@(posedge clk) disable iff (!rst_n) gr_en |-> fft_owns_reg[gr_buf])
@@ -210,5 +264,10 @@ bind anm_angle_cal anm_angle_cal_chk u_angle_cal_chk (
     .gr_en         (gr_en),
     .gr_buf        (gr_buf),
     .buf_write     (buf_write),
+    .look_start    (look_start),
+    .clear_buf     (fill_ptr_reg),
+    .issue_buf     (look_buf_reg),
+    .grid_done     (grid_done),
+    .grid_done_buf (grid_done_buf),
     .idle          (idle)
 );
