@@ -497,6 +497,113 @@ Gr = Gd = 1) and K = 12 on homogeneous exponential maps with 512-cell rows,
 edges included, at a design rate of 1e-4. It must lie within 10% of the OS
 closed form for each cell's n and k', averaged over the cells.
 
+The angle block
+===============
+
+``anm_angle`` is verified against the angle block interface specification in
+the same way as the CFAR block. Its reference model,
+``dv/model/anm_angle_model.py``, computes every field of every angle record,
+the config check and the read order bit-exactly from the specification, and a
+double-precision path (NumPy's FFT on the same calibrated grid, offsets from
+the double powers and the dB value from ``log10``) serves the accuracy figures.
+``dv/model/angle_scene.py`` builds the channel data of each look from targets
+in azimuth, elevation, Doppler bin, fold and Doppler offset over a virtual
+array of 12 transmitters and 16 receivers whose elements overlap, so several
+channels share a grid position, and every sample carries the transmit-slot
+phase of its target's Doppler and fold. ``make test`` runs the model's own
+tests (``model-test-angle``, 97 tests against facts that do not come from the
+model, such as the FFT of an impulse and a tone, the neighbour rule at Ne = 1
+and 2 and the phase that compensation removes).
+
+A top-level case is a JSON file in ``dv/tests/cases/angle``.
+``dv/model/gen_angle_case.py`` turns it into a memory image with the CFAR
+records and snapshots, an APB script that loads the table banks and pushes the
+jobs, and the expected angle records and results, and ``tb_anm_angle`` runs
+it with the AXI memory model and the APB driver of the CFAR testbench. At the
+end every angle record is compared with the model. For a job that ends BUS,
+TIMEOUT or ABORTED the records below ``RESULT_RECORDS`` must match and those
+at or above it may be written at most once. A DONE job must read each record
+and each snapshot beat of a used look exactly once, and the two read IDs are
+checked each in its own order, since the specification leaves their
+interleaving free. ``make test`` (``test-angle-top``) runs every angle case and
+three random seeds under one Verilator build from a random start state with
+coverage on, and the cases of ``dv/tests/angle_sim_ci.tsv`` (every reset,
+abort, watchdog, bus-error, config-error and requests-meet case, each with a
+reason) also in the simulator from unknown state. ``make test-angle-top-all``
+runs every case in the simulator too.
+
+The chained testbench ``tb_anm_chain`` holds ``anm_cfar`` at 64 by 16 cells
+and ``anm_angle`` on one memory image. A chained case
+(``dv/tests/cases/chain``) builds a cube from the scene generator, runs the
+CFAR job on the CFAR block and then the angle job on the records and
+snapshots that the CFAR block wrote, and compares both blocks' outputs with
+their models (``test-chain`` in ``make test``). The SNR field of the CFAR
+record, which the angle record copies, is compared within 2 LSB there, as the
+CFAR block's own cases compare it.
+
+=============================  ==================================================
+Feature                        Cases, tests and checks
+=============================  ==================================================
+Record count and grid sizes    count_1, count_4096, every grid_NAxNE case (16
+                               sizes, two targets each, half with compensation
+                               on), the fft unit testbench (impulses and a tone
+                               at every bin of every size, random full-scale
+                               grids against the model)
+Looks used (finding 32)        looks_1to4, empty_records (a mask that leaves no
+                               look, records whose looks are all blanked),
+                               stagger_states (RESOLVED, AMBIGUOUS and
+                               UNRESOLVED with MATCHED bits), chain_blanking,
+                               chain_stagger
+Compensation (finding 33)      comp_moving, comp_off_moving, chain_moving, the
+                               calibration unit testbench (every setting of d,
+                               DOFF, fold, rho, slots and S against the model)
+Calibration and grid           chan_disabled (all-zero grid), chan_summed (every
+                               channel on one position), coef_full_range
+                               (saturation)
+Peaks and offsets (finding 34) peaks2_128x1, peaks2_16x2, adjacent_targets,
+                               edge_wrap (wrapping neighbours and offsets), the
+                               peak unit testbench (ties, plateaus, THR 0 and
+                               65,535, P near 2^49)
+Table banks (finding 35)       meet_queued_banks, meet_table_end, cfg_pos, the
+                               register file unit testbench
+Config check                   cfg_fields (every CFG_ERR bit, alone and
+                               together), cfg_pos, cfg_check_time (the CONFIG
+                               end cycle)
+Bus errors                     err_record_read, err_snapshot_read,
+                               err_record_write (SLVERR, DECERR and EXOKAY, a
+                               second error while unwinding, an error on the
+                               last write), each followed by a DONE job
+Abort, watchdog and reset      abort_config_check, abort_mid_job,
+                               watchdog_expiry, reset_mid_traffic (an APB
+                               access in the first cycle after each reset)
+Requests that meet             meet_push_full, meet_pop_empty, meet_abort_idle,
+                               meet_abort_push, meet_irq_w1c, meet_table_end
+Job-end bound                  bound_128x8 and count_1 against T_done, the
+                               sequencer checker in every run
+Throughput (finding 36)        throughput_ci in make test, make
+                               test-angle-throughput-full before a release
+=============================  ==================================================
+
+The bound checkers of the angle units (``rtl/angle_checkers.f``) run in every
+angle and chained case. They assert the handshakes between the units, the
+grid buffers' ownership (cal writes a buffer only while it owns it, and the
+fft reads and frees only buffers it owns), descriptors and records in index
+order, snapshot reads only for the looks used, the CONFIG end cycle, the
+watchdog cycle, the DONE and unwinding bounds, and the APB and AXI rules at
+the ports.
+
+``make targets`` (``targets-angle``, 2,000 random single targets in CI, and
+``make targets-angle-full`` with 10,000 before a release) measures the
+accuracy of the bit-exact model against the double-precision one. The peak
+bins must equal those of the double FFT wherever its two largest bins differ
+by more than the fixed-point error bound, which ``dv/model/angle_targets.py``
+derives from the rounding of each twiddle product and the widths of the
+specification, the offsets must lie within 2^-9 bin and the dB field within
+2/256 dB. Each look's peak magnitude is drawn between 2^16 and 2^22. Below a
+per-look peak of about 2^14 the rounding of the transform alone moves the dB
+field by more than 2 LSB, so the figure holds for peaks above that.
+
+
 Proofs
 ======
 
@@ -514,7 +621,31 @@ formal-ctl     Every job ends, done or in error, within the stated bound
 =============  ==============================================================
 
 The modes, sizes and run times of each proof are given in the verification
-section of ``doc/architecture.rst``.
+section of ``doc/architecture.rst``. The angle block has two proofs of its
+own, both unbounded by k-induction, each with reach runs that must find
+their goal so that the properties are shown not to hold vacuously.
+
+==================  =========================================================
+Job                 Property
+==================  =========================================================
+formal-angle_grid   The calibration unit never writes a grid buffer (RAM or
+                    written flag) that the transform owns, writes only the
+                    buffer it is filling, puts exactly 192 channels into a
+                    buffer between its clear and its end, and offers only a
+                    buffer filled since its release, for any legal grid,
+                    one to four looks, free snapshot and table data, and
+                    job clears and unwinds at any time (depth 2, about 40 s
+                    of CPU with its three reach runs)
+formal-angle_ctl    A job that fails its config check ends in cycle
+                    T_chk + 3 exactly with no AXI command; an abort, bus
+                    error or watchdog ends the job within the drain bound; no
+                    command or descriptor is issued while unwinding; a job of
+                    up to three records that nothing stops ends DONE within
+                    T_done, with the units and the AXI peer abstracted to
+                    fixed response times (R = W = 2, T_look = T_rec = 3) and
+                    any looks and mask (depth 4, about 2 minutes of CPU with
+                    its five reach runs)
+==================  =========================================================
 
 Cover points
 ============
@@ -663,6 +794,20 @@ for each unit and for the total, and the target fails when a figure is below
 it, when a run failed (unless it is a known issue, whose data is then left
 out), when data is missing or when a cover point was never hit.
 
+``make coverage`` then runs ``make coverage-angle`` on the Verilator runs of
+the angle cases, against ``rtl/anm_angle.f`` with the units of
+``dv/coverage/angle_units.tsv`` and the exclusions of
+``dv/coverage/angle_exclusions.txt``, into ``build/coverage-angle/report.txt``.
+The same target of 90% holds for each angle unit (regs, ctl, cal, fft, peak,
+the read master and the shared files) and for the total. The write master is
+reported there but not held to the target, because the angle block drives
+only its one-beat gather source, so the map packer, the clutter and mask
+sources and multi-beat bursts never run in that build. The CFAR block's runs
+hold it to the target. The cover points of the angle testbench
+(``tb_anm_angle.sv``) cover every grid size, both banks, compensation on and
+off, an empty record, a second peak present and absent, four looks, and each
+way a job ends, and each must be hit.
+
 The figures use what Verilator 5.052 counts with ``--coverage-line``:
 
 * A line is a source line named by a statement-block point or a branch point
@@ -726,6 +871,14 @@ M68-M81    Lines new or changed for stagger mode (7 control in dres and
            S_CHECK compare of the new verdict signal, M19, M20 and M30 to
            the neighbour rule that peak now shares between its lanes, and
            M70 to the insert-busy wait that replaced its line.
+M82-M97    The angle block's units, every line of them being new (8
+           control in angle_regs and angle_ctl, 8 datapath in angle_cal,
+           angle_fft and angle_peak, ``--draw`` of the five angle units
+           with seed angle-1). M88 survived and is proved equivalent: it
+           changes the tied command length of read client 2, whose command
+           valid the angle top ties low. The other 15 are killed, by the
+           unit testbenches of regs, cal, fft and peak and, for the
+           sequencer, by top-level angle cases (``mtest-angle_*``).
 =========  ==============================================================
 
 A row that survives must be waived with its reason or proved equivalent by
