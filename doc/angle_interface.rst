@@ -631,6 +631,9 @@ Where requests meet
      - The job queue is emptied. No result, no interrupt.
    * - ABORT and PUSH in one write
      - The queue is emptied and then holds the new job
+   * - RESUME before or in the cycle the halting job ends
+     - No effect, the halt is set when the job ends. Software resumes after
+       reading the result.
    * - A second AXI error while unwinding
      - Not captured, status stays BUS
    * - An AXI error while aborting
