@@ -17,7 +17,7 @@ module anm_winsum (
     input  wire                                     clk,
     input  wire                                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the window, looks, censor and stagger mode fields are used here
+    // Only the window, looks, estimator, censor and stagger mode fields are used here
     input  wire [                   `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                     job_clear,
@@ -97,6 +97,8 @@ module anm_winsum (
   reg     [       LOOKS-1:0] look_en_reg;
   reg     [       LOOKS-1:0] fuse_en_reg;
   reg     [      WORD_W-1:0] censor_reg;
+  reg                        censor_used_reg;
+  reg                        stagger_reg;
   reg     [       LEN_W-1:0] len_front_reg;
   reg     [       LEN_W-1:0] len_guard_reg;
   reg     [       LEN_W-1:0] len_train_reg;
@@ -113,29 +115,37 @@ module anm_winsum (
   wire    [             3:0] job_half_rows = job_td + {2'd0, job_gd};
   wire    [             3:0] job_w = (job_half_rows == 4'd0) ? 4'd1 : job_half_rows;
 
+  // Only CC reads the censored sums. Other jobs compare all-ones cells with a
+  // zero threshold, so every keep bit is a constant zero.
+  wire                       job_censored = (job_cfg[`ANM_JOB_EST] == `ANM_EST_CC);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      look_en_reg    <= {LOOKS{1'b0}};
-      fuse_en_reg    <= {LOOKS{1'b0}};
-      censor_reg     <= {WORD_W{1'b0}};
-      len_front_reg  <= {LEN_W{1'b0}};
-      len_guard_reg  <= {LEN_W{1'b0}};
-      len_train_reg  <= {LEN_W{1'b0}};
-      tap_lag_reg    <= {LEN_W{1'b0}};
-      lag_at_cut_reg <= 1'b0;
-      span_reg       <= {SPAN_W{1'b0}};
+      look_en_reg     <= {LOOKS{1'b0}};
+      fuse_en_reg     <= {LOOKS{1'b0}};
+      censor_reg      <= {WORD_W{1'b0}};
+      censor_used_reg <= 1'b0;
+      stagger_reg     <= 1'b0;
+      len_front_reg   <= {LEN_W{1'b0}};
+      len_guard_reg   <= {LEN_W{1'b0}};
+      len_train_reg   <= {LEN_W{1'b0}};
+      tap_lag_reg     <= {LEN_W{1'b0}};
+      lag_at_cut_reg  <= 1'b0;
+      span_reg        <= {SPAN_W{1'b0}};
     end else if (job_clear) begin
       for (look = 0; look < LOOKS; look = look + 1) begin
         look_en_reg[look] <= ({29'd0, job_looks} > look);
         fuse_en_reg[look] <= ({29'd0, job_looks} > look) && (look == 0 || !job_cfg[`ANM_JOB_ST_MODE]);
       end
-      censor_reg     <= job_cfg[`ANM_JOB_CENSOR];
-      len_front_reg  <= job_tr + {3'd0, job_gr} - 6'd1;
-      len_guard_reg  <= {3'd0, job_gr} + 6'd1;
-      len_train_reg  <= job_tr;
-      tap_lag_reg    <= {3'd0, job_gr} - 6'd1;
-      lag_at_cut_reg <= (job_gr == 3'd0);
-      span_reg       <= {1'b0, job_tr} + {4'd0, job_gr};
+      censor_reg      <= job_censored ? job_cfg[`ANM_JOB_CENSOR] : {WORD_W{1'b0}};
+      censor_used_reg <= job_censored;
+      stagger_reg     <= job_cfg[`ANM_JOB_ST_MODE];
+      len_front_reg   <= job_tr + {3'd0, job_gr} - 6'd1;
+      len_guard_reg   <= {3'd0, job_gr} + 6'd1;
+      len_train_reg   <= job_tr;
+      tap_lag_reg     <= {3'd0, job_gr} - 6'd1;
+      lag_at_cut_reg  <= (job_gr == 3'd0);
+      span_reg        <= {1'b0, job_tr} + {4'd0, job_gr};
     end
   end
 
@@ -174,6 +184,7 @@ module anm_winsum (
   reg  [      SLOTS*LOOKS-1:0] col_keep;
 
   reg  [            LOOKS-1:0] lead_blank;
+  wire [           WORD_W-1:0] censor_block = {WORD_W{!censor_used_reg}};
 
   // Every look carries its own lead valid, low for a look outside the job or
   // blanked in this column, because one shared bit would fan out to all four
@@ -183,13 +194,14 @@ module anm_winsum (
       lead_blank[look] = sc_lead_valid && look_en_reg[look] && sc_lead_blank[look];
       lead_looks[look*LEAD_LOOK_W+:LEAD_LOOK_W] = {
         sc_lead_valid && look_en_reg[look] && !sc_lead_blank[look],
-        sc_lead_data[look*WORD_W+:WORD_W] <= censor_reg,
+        (sc_lead_data[look*WORD_W+:WORD_W] | censor_block) <= censor_reg,
         (sc_lead_valid && look_en_reg[look]) ? sc_lead_data[look*WORD_W+:WORD_W] : {WORD_W{1'b0}}
       };
     end
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       for (look = 0; look < LOOKS; look = look + 1) begin
-        col_keep[slot*LOOKS+look] = sc_col_data[slot*SLOT_W+look*WORD_W+:WORD_W] <= censor_reg;
+        col_keep[slot*LOOKS+look] =
+            (sc_col_data[slot*SLOT_W+look*WORD_W+:WORD_W] | censor_block) <= censor_reg;
       end
     end
   end
@@ -327,14 +339,16 @@ module anm_winsum (
     neigh_cut_reg[4]   <= neigh_cut_reg[3];
   end
 
-  // Raw neighbour words of the looks in the job
+  // Raw neighbour words of the looks in the job. Only stagger jobs read the
+  // per-look row buses, so other jobs hold them and write zeros to the delay.
+  wire                    lp_load = stagger_reg;
   reg  [LOOKS*WORD_W-1:0] look_word_mask;
   reg  [  RAW_ADDR_W-1:0] raw_wr_addr_reg;
   wire [       RAW_W-1:0] raw_delayed;
 
   always @* begin
     for (look = 0; look < LOOKS; look = look + 1) begin
-      look_word_mask[look*WORD_W+:WORD_W] = {WORD_W{look_en_reg[look]}};
+      look_word_mask[look*WORD_W+:WORD_W] = {WORD_W{look_en_reg[look] && lp_load}};
     end
   end
 
@@ -582,9 +596,11 @@ module anm_winsum (
     ws_fp_prev    <= out_fp_valid_reg ? fp_prev : {FP_W{1'b0}};
     ws_fp_cur     <= out_fp_valid_reg ? fp_cur : {FP_W{1'b0}};
     ws_fp_next    <= out_fp_valid_reg ? fp_next : {FP_W{1'b0}};
-    ws_lp_prev    <= out_fp_valid_reg ? raw_prev : {SLOT_W{1'b0}};
-    ws_lp_cur     <= out_fp_valid_reg ? next_words : {SLOT_W{1'b0}};
-    ws_lp_next    <= out_fp_valid_reg ? raw_next : {SLOT_W{1'b0}};
+    if (lp_load) begin
+      ws_lp_prev <= out_fp_valid_reg ? raw_prev : {SLOT_W{1'b0}};
+      ws_lp_cur  <= out_fp_valid_reg ? next_words : {SLOT_W{1'b0}};
+      ws_lp_next <= out_fp_valid_reg ? raw_next : {SLOT_W{1'b0}};
+    end
     for (look = 0; look < LOOKS; look = look + 1) begin
       ws_look[look*`ANM_WS_LOOK_W+:`ANM_WS_LOOK_W] <= look_en_reg[look] ? (range_fields[look] | {
         arm_pipe_reg[look][COL_DELAY-1][4*ARM_SUM_W+:2*ARM_CNT_W],

@@ -61,7 +61,9 @@ module anm_rowbuf_chk #(
     input logic                      col_read,
     input logic [`ANM_DOPPLER_W-1:0] scan_row_reg,
     input logic [`ANM_DOPPLER_W-1:0] last_row_reg,
-    input logic [               3:0] job_half
+    input logic [               3:0] job_half,
+    input logic [SLOTS*`ANM_LOOK_BUS_W-1:0] sc_col_data,
+    input logic [ `ANM_LOOK_BUS_W-1:0] sc_lead_data
 );
 
   logic flush_seen_reg;
@@ -351,6 +353,40 @@ module anm_rowbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sc_valid && !sc_first |-> {sc_arm_a_mask, sc_arm_b_mask, sc_prev_mask, sc_next_mask} == masks_reg)
   else $error("rowbuf masks changed within a row");
+
+  // Looks outside the job. The look 0 write of a cell clears its other
+  // looks, so from the first step of a job on the scan words of looks at or
+  // above L stay zero and winsum and os see them still.
+  logic [`ANM_LOOK_BUS_W-1:0] outside_words_reg;
+  logic job_stepped_reg;
+  logic [SLOTS*`ANM_LOOK_BUS_W-1:0] outside_col;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outside_words_reg <= '0;
+      job_stepped_reg   <= 1'b0;
+    end else if (job_clear) begin
+      for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+        outside_words_reg[l*`ANM_WORD_W+:`ANM_WORD_W] <=
+            {`ANM_WORD_W{l >= int'(job_cfg[`ANM_JOB_LOOKS])}};
+      end
+      job_stepped_reg <= 1'b0;
+    end else if (sc_valid) begin
+      job_stepped_reg <= 1'b1;
+    end
+  end
+
+  assign outside_col = {SLOTS{outside_words_reg}};
+
+  a_looks_outside_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      sc_valid |-> (sc_lead_data & outside_words_reg) == '0 && (sc_col_data & outside_col) == '0)
+  else $error("rowbuf scan word of a look outside the job is not zero");
+
+  a_looks_outside_held :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      job_stepped_reg |-> $stable(sc_lead_data & outside_words_reg) && $stable(sc_col_data & outside_col))
+  else $error("rowbuf scan word of a look outside the job changes");
 
 endmodule
 

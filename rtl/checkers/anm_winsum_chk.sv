@@ -1,12 +1,15 @@
-// Window sum checks: scan bundle rules, fixed latency, running sums, blanking, per-look powers
+// Window sum checks: scan bundle rules, fixed latency, running sums, blanking, per-look powers,
+// held paths
 
 `include "anm_defs.vh"
 
-module anm_winsum_chk (
+module anm_winsum_chk #(
+    parameter int LEAD_W = `ANM_MAX_LOOKS * (`ANM_POWER_W + 2) + 5 + `ANM_DOPPLER_W + `ANM_RANGE_W
+) (
     input logic                                     clk,
     input logic                                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the window, size and fusion fields are checked
+    // Only the window, size, estimator, censor and fusion fields are checked
     input logic [                   `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                     job_clear,
@@ -34,7 +37,9 @@ module anm_winsum_chk (
     input logic [                 `ANM_FUSED_W-1:0] ws_fp_next,
     input logic [              `ANM_LOOK_BUS_W-1:0] ws_lp_prev,
     input logic [              `ANM_LOOK_BUS_W-1:0] ws_lp_cur,
-    input logic [              `ANM_LOOK_BUS_W-1:0] ws_lp_next
+    input logic [              `ANM_LOOK_BUS_W-1:0] ws_lp_next,
+    input logic [    `ANM_SLOTS*`ANM_MAX_LOOKS-1:0] p1_col_keep_reg,
+    input logic [                       LEAD_W-1:0] p1_lead_reg
 );
 
   localparam int LATENCY = `ANM_CELL_LATENCY;
@@ -143,6 +148,7 @@ module anm_winsum_chk (
   int tr;
   int looks;
   logic [WORD_W-1:0] censor;
+  logic censored;
   logic [WORD_W-1:0] row_word_reg[LOOKS][COLUMNS];
   logic row_blank_reg[LOOKS][COLUMNS];
   logic job_blank_reg[LOOKS][COLUMNS];
@@ -155,6 +161,7 @@ module anm_winsum_chk (
   assign tr = int'(job_cfg[`ANM_JOB_TR]);
   assign looks = int'(job_cfg[`ANM_JOB_LOOKS]);
   assign censor = job_cfg[`ANM_JOB_CENSOR];
+  assign censored = (job_cfg[`ANM_JOB_EST] == `ANM_EST_CC);
 
   // Word and flag of column j of the row with this step's lead applied
   function automatic logic [WORD_W-1:0] row_word(int l, int j);
@@ -186,14 +193,14 @@ module anm_winsum_chk (
             if (j < cut) begin
               arms_now.u[l] += `ANM_RSUM_W'(x);
               arms_now.nu[l] += 1'b1;
-              if (x <= censor) begin
+              if (censored && x <= censor) begin
                 arms_now.uc[l] += `ANM_RSUM_W'(x);
                 arms_now.ncu[l] += 1'b1;
               end
             end else begin
               arms_now.v[l] += `ANM_RSUM_W'(x);
               arms_now.nv[l] += 1'b1;
-              if (x <= censor) begin
+              if (censored && x <= censor) begin
                 arms_now.vc[l] += `ANM_RSUM_W'(x);
                 arms_now.ncv[l] += 1'b1;
               end
@@ -281,8 +288,8 @@ module anm_winsum_chk (
     ws_valid && ws_fp_valid && arms_valid_reg[LATENCY-1] |-> ws_fp_blank == want.fp_blank)
   else $error("winsum: ws_fp_blank is not the set of column r+1");
 
-  // Per-look powers against the fused ones. The fused power sums the
-  // unblanked looks of the job, or look 0 alone in stagger mode.
+  // Per-look powers against the fused ones, in stagger jobs, which alone
+  // read them. The fused power there is look 0's word.
   logic stagger;
   logic job_known_reg;
   logic [`ANM_MAX_LOOKS-1:0] look_set;
@@ -318,12 +325,12 @@ module anm_winsum_chk (
 
   a_lp_looks :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ws_fp_valid && job_known_reg |-> ((ws_lp_prev | ws_lp_cur | ws_lp_next) & beyond_words) == '0)
+    ws_fp_valid && job_known_reg && stagger |-> ((ws_lp_prev | ws_lp_cur | ws_lp_next) & beyond_words) == '0)
   else $error("winsum: per-look power of a look beyond L");
 
   a_lp_fused :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ws_fp_valid && job_known_reg |-> ws_fp_prev == look_sum(
+    ws_fp_valid && job_known_reg && stagger |-> ws_fp_prev == look_sum(
       ws_lp_prev, fuse_set
   ) && ws_fp_cur == look_sum(
       ws_lp_cur, fuse_set
@@ -335,6 +342,49 @@ module anm_winsum_chk (
   c_stagger_look0_blanked :
   cover property (@(posedge clk) disable iff (!rst_n)
     ws_fp_valid && stagger && ws_fp_blank[0] && ws_lp_cur[`ANM_POWER_W-1:0] != '0);
+
+  // Held paths
+  // A job that does not read a path must leave its first registers alone.
+  // The settings are taken at job_clear here, apart from the unit's own
+  // copies, and the two cycles after job_clear may still load words of the
+  // old job.
+  logic censored_job_reg;
+  logic [`ANM_LOOK_BUS_W-1:0] lp_words_reg;
+  logic [`ANM_MAX_LOOKS-1:0] lead_keep;
+  wire held_active = job_known_reg && age_reg >= 5'd2;
+
+  always_ff @(posedge clk) begin
+    if (job_clear) begin
+      censored_job_reg <= (job_cfg[`ANM_JOB_EST] == `ANM_EST_CC);
+      for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+        lp_words_reg[l*`ANM_POWER_W+:`ANM_POWER_W] <=
+            {`ANM_POWER_W{job_cfg[`ANM_JOB_ST_MODE] && l < int'(job_cfg[`ANM_JOB_LOOKS])}};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      lead_keep[l] = p1_lead_reg[LEAD_W-`ANM_MAX_LOOKS*(WORD_W+2)+l*(WORD_W+2)+WORD_W];
+    end
+  end
+
+  wire [`ANM_SLOTS*`ANM_MAX_LOOKS+`ANM_MAX_LOOKS-1:0] keep_bits = {p1_col_keep_reg, lead_keep};
+  wire [3*`ANM_LOOK_BUS_W-1:0] lp_unused = {ws_lp_next, ws_lp_cur, ws_lp_prev} & ~{3{lp_words_reg}};
+
+  a_censor_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_active && !censored_job_reg |-> $stable(
+      keep_bits
+  ))
+  else $error("winsum: censor keep bits change in a job without CC");
+
+  // The buses are not loaded between reset and the first stagger job, so
+  // the compare is a case equality.
+  a_lp_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_active |-> lp_unused === $past(
+      lp_unused
+  ))
+  else $error("winsum: per-look row bus of an unused look changes outside its stagger job");
 
 endmodule
 
@@ -493,35 +543,37 @@ endmodule
 /* verilator lint_on DECLFILENAME */
 
 bind anm_winsum anm_winsum_chk u_winsum_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_cfg      (job_cfg),
-    .job_clear    (job_clear),
-    .sc_valid     (sc_valid),
-    .sc_first     (sc_first),
-    .sc_last      (sc_last),
-    .sc_lead_col  (sc_lead_col),
-    .sc_lead_valid(sc_lead_valid),
-    .sc_lead_data (sc_lead_data),
-    .sc_lead_blank(sc_lead_blank),
-    .sc_col_valid (sc_col_valid),
-    .sc_arm_a_mask(sc_arm_a_mask),
-    .sc_arm_b_mask(sc_arm_b_mask),
-    .sc_prev_mask (sc_prev_mask),
-    .sc_next_mask (sc_next_mask),
-    .cut_slot_reg (cut_slot_reg),
-    .ws_valid     (ws_valid),
-    .ws_col       (ws_col),
-    .ws_look      (ws_look),
-    .ws_blank     (ws_blank),
-    .ws_fp_blank  (ws_fp_blank),
-    .ws_fp_valid  (ws_fp_valid),
-    .ws_fp_prev   (ws_fp_prev),
-    .ws_fp_cur    (ws_fp_cur),
-    .ws_fp_next   (ws_fp_next),
-    .ws_lp_prev   (ws_lp_prev),
-    .ws_lp_cur    (ws_lp_cur),
-    .ws_lp_next   (ws_lp_next)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_cfg        (job_cfg),
+    .job_clear      (job_clear),
+    .sc_valid       (sc_valid),
+    .sc_first       (sc_first),
+    .sc_last        (sc_last),
+    .sc_lead_col    (sc_lead_col),
+    .sc_lead_valid  (sc_lead_valid),
+    .sc_lead_data   (sc_lead_data),
+    .sc_lead_blank  (sc_lead_blank),
+    .sc_col_valid   (sc_col_valid),
+    .sc_arm_a_mask  (sc_arm_a_mask),
+    .sc_arm_b_mask  (sc_arm_b_mask),
+    .sc_prev_mask   (sc_prev_mask),
+    .sc_next_mask   (sc_next_mask),
+    .cut_slot_reg   (cut_slot_reg),
+    .ws_valid       (ws_valid),
+    .ws_col         (ws_col),
+    .ws_look        (ws_look),
+    .ws_blank       (ws_blank),
+    .ws_fp_blank    (ws_fp_blank),
+    .ws_fp_valid    (ws_fp_valid),
+    .ws_fp_prev     (ws_fp_prev),
+    .ws_fp_cur      (ws_fp_cur),
+    .ws_fp_next     (ws_fp_next),
+    .ws_lp_prev     (ws_lp_prev),
+    .ws_lp_cur      (ws_lp_cur),
+    .ws_lp_next     (ws_lp_next),
+    .p1_col_keep_reg(p1_col_keep_reg),
+    .p1_lead_reg    (p1_lead_reg)
 );
 
 bind anm_winsum_look anm_winsum_look_chk #(

@@ -93,6 +93,8 @@ module tb_anm_winsum;
   // Job
   int num_looks, range_size, doppler_size, tr, gr, td, gd;
   bit [31:0] censor;
+  bit censored;
+  bit [`ANM_EST_W-1:0] estimator;
   bit alias_neighbours;
   bit stagger;
   bit [31:0] power_map[LOOKS][MAX_D][MAX_R];
@@ -159,7 +161,7 @@ module tb_anm_winsum;
         x = power_map[look][row][j];
         u += 64'(x);
         nu++;
-        if (x <= censor) begin
+        if (censored && x <= censor) begin
           uc += 64'(x);
           ncu++;
         end
@@ -170,7 +172,7 @@ module tb_anm_winsum;
         x = power_map[look][row][j];
         v += 64'(x);
         nv++;
-        if (x <= censor) begin
+        if (censored && x <= censor) begin
           vc += 64'(x);
           ncv++;
         end
@@ -179,13 +181,13 @@ module tb_anm_winsum;
     for (int k = 1; k <= td; k++) begin
       x = power_map[look][wrap(row-gd-k)][col];
       a += 64'(x);
-      if (x <= censor) begin
+      if (censored && x <= censor) begin
         ac += 64'(x);
         nca++;
       end
       x = power_map[look][wrap(row+gd+k)][col];
       b += 64'(x);
-      if (x <= censor) begin
+      if (censored && x <= censor) begin
         bc += 64'(x);
         ncb++;
       end
@@ -305,6 +307,20 @@ module tb_anm_winsum;
           end
           check(ws_blank == e.blank, $sformatf(
                 "row %0d col %0d: blank %b want %b", e.row, e.col, ws_blank, e.blank));
+          if (e.fp_valid && stagger) begin
+            check(ws_lp_prev == e.lp_prev && ws_lp_cur == e.lp_cur && ws_lp_next == e.lp_next,
+                  $sformatf(
+                  "row %0d col %0d: per-look %h %h %h want %h %h %h",
+                  e.row,
+                  e.col,
+                  ws_lp_prev,
+                  ws_lp_cur,
+                  ws_lp_next,
+                  e.lp_prev,
+                  e.lp_cur,
+                  e.lp_next
+                  ));
+          end
           if (e.fp_valid) begin
             check(ws_fp_blank == e.fp_blank, $sformatf(
                   "row %0d col %0d: fused blank %b want %b", e.row, e.col, ws_fp_blank, e.fp_blank
@@ -320,18 +336,6 @@ module tb_anm_winsum;
                   e.fp_prev,
                   e.fp_cur,
                   e.fp_next
-                  ));
-            check(ws_lp_prev == e.lp_prev && ws_lp_cur == e.lp_cur && ws_lp_next == e.lp_next,
-                  $sformatf(
-                  "row %0d col %0d: per-look %h %h %h want %h %h %h",
-                  e.row,
-                  e.col,
-                  ws_lp_prev,
-                  ws_lp_cur,
-                  ws_lp_next,
-                  e.lp_prev,
-                  e.lp_cur,
-                  e.lp_next
                   ));
           end
         end
@@ -461,6 +465,16 @@ module tb_anm_winsum;
       default: censor = $urandom();
     endcase
     stagger = stagger_in;
+    // Censored sums are formed for CC alone and read as zero otherwise
+    case ($urandom_range(
+        0, 5
+    ))
+      0: estimator = `ANM_EST_CA;
+      1: estimator = `ANM_EST_GO;
+      2: estimator = `ANM_EST_OS;
+      default: estimator = `ANM_EST_CC;
+    endcase
+    censored = (estimator == `ANM_EST_CC);
     alias_neighbours = (doppler_size == 1) && ($urandom_range(0, 1) == 1);
     make_blanks(blank_kind);
     for (int l = 0; l < LOOKS; l++)
@@ -468,8 +482,8 @@ module tb_anm_winsum;
         for (int r = 0; r < MAX_R; r++)
           power_map[l][d][r] = (l < num_looks) ? random_word() : 32'd0;
     $display(
-        "job %0d: L=%0d R=%0d D=%0d Tr=%0d Gr=%0d Td=%0d Gd=%0d censor=%h gaps=%0d%%%s blank %0d (%0d)%s",
-        job, num_looks, range_size, doppler_size, tr, gr, td, gd, censor, gap_percent,
+        "job %0d: L=%0d R=%0d D=%0d Tr=%0d Gr=%0d Td=%0d Gd=%0d est=%0d censor=%h gaps=%0d%%%s blank %0d (%0d)%s",
+        job, num_looks, range_size, doppler_size, tr, gr, td, gd, estimator, censor, gap_percent,
         alias_neighbours ? " aliased" : "", blank_kind, blanked_cells, stagger ? " stagger" : "");
 
     @(negedge clk);
@@ -481,6 +495,7 @@ module tb_anm_winsum;
     job_cfg[`ANM_JOB_GR] = 3'(gr);
     job_cfg[`ANM_JOB_TD] = 4'(td);
     job_cfg[`ANM_JOB_GD] = 2'(gd);
+    job_cfg[`ANM_JOB_EST] = estimator;
     job_cfg[`ANM_JOB_CENSOR] = censor;
     job_cfg[`ANM_JOB_ST_MODE] = stagger;
     job_clear = 1'b1;
