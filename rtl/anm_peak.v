@@ -326,8 +326,7 @@ module anm_peak (
         end
       end
 
-      // Decisions of earlier cells, kept in stagger jobs only
-      wire lane_load = dc_valid && stagger_reg;
+      // Decisions of earlier cells
       reg [MAX_RANGE-1:0] look_prev_row_reg;
       reg [MAX_RANGE-1:0] look_row0_reg;
       reg look_prev_left_reg;
@@ -339,7 +338,7 @@ module anm_peak (
           look_row0_reg      <= {MAX_RANGE{1'b0}};
           look_prev_left_reg <= 1'b0;
           declared_left_reg  <= 1'b0;
-        end else if (lane_load) begin
+        end else if (dc_valid) begin
           look_prev_row_reg[index_mid] <= declared;
           if (first_row) begin
             look_row0_reg[index_mid] <= declared;

@@ -340,7 +340,8 @@ module anm_winsum (
   end
 
   // Raw neighbour words of the looks in the job. Only stagger jobs read the
-  // per-look row buses, so other jobs hold them and write zeros to the delay.
+  // per-look row buses, so other jobs hold them at zero and write zeros to
+  // the delay.
   wire                    lp_load = stagger_reg;
   reg  [LOOKS*WORD_W-1:0] look_word_mask;
   reg  [  RAW_ADDR_W-1:0] raw_wr_addr_reg;
@@ -586,6 +587,19 @@ module anm_winsum (
     end
   end
 
+  // Per-look row buses, zero from job_clear on in a job that does not read them
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      ws_lp_prev <= {SLOT_W{1'b0}};
+      ws_lp_cur  <= {SLOT_W{1'b0}};
+      ws_lp_next <= {SLOT_W{1'b0}};
+    end else if (lp_load) begin
+      ws_lp_prev <= out_fp_valid_reg ? raw_prev : {SLOT_W{1'b0}};
+      ws_lp_cur  <= out_fp_valid_reg ? next_words : {SLOT_W{1'b0}};
+      ws_lp_next <= out_fp_valid_reg ? raw_next : {SLOT_W{1'b0}};
+    end
+  end
+
   always @(posedge clk) begin
     ws_row        <= out_row_reg;
     ws_col        <= out_col_reg;
@@ -596,11 +610,6 @@ module anm_winsum (
     ws_fp_prev    <= out_fp_valid_reg ? fp_prev : {FP_W{1'b0}};
     ws_fp_cur     <= out_fp_valid_reg ? fp_cur : {FP_W{1'b0}};
     ws_fp_next    <= out_fp_valid_reg ? fp_next : {FP_W{1'b0}};
-    if (lp_load) begin
-      ws_lp_prev <= out_fp_valid_reg ? raw_prev : {SLOT_W{1'b0}};
-      ws_lp_cur  <= out_fp_valid_reg ? next_words : {SLOT_W{1'b0}};
-      ws_lp_next <= out_fp_valid_reg ? raw_next : {SLOT_W{1'b0}};
-    end
     for (look = 0; look < LOOKS; look = look + 1) begin
       ws_look[look*`ANM_WS_LOOK_W+:`ANM_WS_LOOK_W] <= look_en_reg[look] ? (range_fields[look] | {
         arm_pipe_reg[look][COL_DELAY-1][4*ARM_SUM_W+:2*ARM_CNT_W],

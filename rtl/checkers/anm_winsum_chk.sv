@@ -378,12 +378,8 @@ module anm_winsum_chk #(
   ))
   else $error("winsum: censor keep bits change in a job without CC");
 
-  // The buses are not loaded between reset and the first stagger job, so
-  // the compare is a case equality.
   a_lp_held :
-  assert property (@(posedge clk) disable iff (!rst_n) held_active |-> lp_unused === $past(
-      lp_unused
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) held_active |-> $stable(lp_unused))
   else $error("winsum: per-look row bus of an unused look changes outside its stagger job");
 
 endmodule
