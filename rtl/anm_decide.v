@@ -202,6 +202,7 @@ module anm_decide (
           .weight_a(weight_a_reg),
           .weight_b(weight_b_reg),
           .enable  (look_en_reg[g]),
+          .valid   (ws_valid),
           .ws      (ws_look[g*`ANM_WS_LOOK_W+:`ANM_WS_LOOK_W]),
           .os      (os_look[g*`ANM_OS_LOOK_W+:`ANM_OS_LOOK_W]),
           .z_reg   (est_z[g]),
@@ -257,25 +258,32 @@ module anm_decide (
 
   // Pooled sums. Z is summed as two halves that meet only in the last stage,
   // to keep every carry chain near 30 bits.
-  reg     [     Z_LOW_W:0] pool_z_low_pair_reg [0:1];
-  reg     [    Z_HIGH_W:0] pool_z_high_pair_reg[0:1];
-  reg     [       IDX_W:0] pool_m_pair_reg     [0:1];
-  reg     [       IDX_W:0] pool_n_pair_reg     [0:1];
-  reg     [POOL_CUT_W-1:0] pool_cut_pair_reg   [0:1];
-  reg                      pool_ok_pair_reg;
+  reg  [     Z_LOW_W:0] pool_z_low_pair_reg [0:1];
+  reg  [    Z_HIGH_W:0] pool_z_high_pair_reg[0:1];
+  reg  [       IDX_W:0] pool_m_pair_reg     [0:1];
+  reg  [       IDX_W:0] pool_n_pair_reg     [0:1];
+  reg  [POOL_CUT_W-1:0] pool_cut_pair_reg   [0:1];
+  reg                   pool_ok_pair_reg;
+  wire                  pool_load;
 
-  integer                  pair;
+  // The pairs load only on the cells of a pooled job, so the pooled sums and
+  // test are quiet in the other jobs
+  assign pool_load = pooled_reg && valid_reg[EST_STAGE];
+
+  integer pair;
   always @(posedge clk) begin
-    for (pair = 0; pair < 2; pair = pair + 1) begin
-      pool_z_low_pair_reg[pair] <= {1'b0, used_z[2*pair][Z_LOW_W-1:0]}
-                                 + {1'b0, used_z[2*pair+1][Z_LOW_W-1:0]};
-      pool_z_high_pair_reg[pair] <= {1'b0, used_z[2*pair][Z_W-1:Z_LOW_W]}
-                                  + {1'b0, used_z[2*pair+1][Z_W-1:Z_LOW_W]};
-      pool_m_pair_reg[pair] <= {1'b0, used_m[2*pair]} + {1'b0, used_m[2*pair+1]};
-      pool_n_pair_reg[pair] <= {1'b0, used_n[2*pair]} + {1'b0, used_n[2*pair+1]};
-      pool_cut_pair_reg[pair] <= {2'd0, used_cut[2*pair]} + {2'd0, used_cut[2*pair+1]};
+    if (pool_load) begin
+      for (pair = 0; pair < 2; pair = pair + 1) begin
+        pool_z_low_pair_reg[pair] <= {1'b0, used_z[2*pair][Z_LOW_W-1:0]}
+                                   + {1'b0, used_z[2*pair+1][Z_LOW_W-1:0]};
+        pool_z_high_pair_reg[pair] <= {1'b0, used_z[2*pair][Z_W-1:Z_LOW_W]}
+                                    + {1'b0, used_z[2*pair+1][Z_W-1:Z_LOW_W]};
+        pool_m_pair_reg[pair] <= {1'b0, used_m[2*pair]} + {1'b0, used_m[2*pair+1]};
+        pool_n_pair_reg[pair] <= {1'b0, used_n[2*pair]} + {1'b0, used_n[2*pair+1]};
+        pool_cut_pair_reg[pair] <= {2'd0, used_cut[2*pair]} + {2'd0, used_cut[2*pair+1]};
+      end
+      pool_ok_pair_reg <= est_ok[0] || est_ok[1] || est_ok[2] || est_ok[3];
     end
-    pool_ok_pair_reg <= est_ok[0] || est_ok[1] || est_ok[2] || est_ok[3];
   end
 
   reg [   Z_LOW_W+1:0] pool_z_low_reg;
@@ -295,8 +303,11 @@ module anm_decide (
   end
 
   // Pooled threshold region. The copy at job start owns the port, then
-  // every cycle reads the entry of the pooled index.
+  // every cycle of a pooled job reads the entry of the pooled index. The
+  // read data is registered in pooled jobs alone, because the macros do not
+  // hold their output between reads.
   wire           pool_ram_write = sh_wr_en && sh_wr_pooled;
+  wire           pool_ram_read = pooled_reg;
   wire [T_W-1:0] pool_ram_rdata;
 
   anm_ram_sp #(
@@ -305,7 +316,7 @@ module anm_decide (
       .ADDR_W(PIDX_W)
   ) u_pool_shadow (
       .clk  (clk),
-      .en   (1'b1),
+      .en   (pool_ram_write || pool_ram_read),
       .we   (pool_ram_write),
       .addr (pool_ram_write ? sh_wr_addr : pool_n_reg),
       .wdata(sh_wr_data),
@@ -332,7 +343,12 @@ module anm_decide (
     pool_cut_wait_reg[POOL_TEST_STAGE]  <= pool_cut_wait_reg[POOL_SUM_STAGE+1];
     pool_ok_wait_reg[POOL_TEST_STAGE]   <= pool_ok_wait_reg[POOL_SUM_STAGE+1];
     pool_z_wait_reg                     <= pool_z_reg;
-    pool_t_reg                          <= pool_ram_rdata;
+  end
+
+  always @(posedge clk) begin
+    if (pool_ram_read) begin
+      pool_t_reg <= pool_ram_rdata;
+    end
   end
 
   wire pool_declare;

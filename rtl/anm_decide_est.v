@@ -20,6 +20,7 @@ module anm_decide_est #(
     input  wire [              15:0] weight_a,
     input  wire [              15:0] weight_b,
     input  wire                      enable,
+    input  wire                      valid,
     input  wire [`ANM_WS_LOOK_W-1:0] ws,
     input  wire [`ANM_OS_LOOK_W-1:0] os,
     output reg  [           Z_W-1:0] z_reg,
@@ -59,24 +60,75 @@ module anm_decide_est #(
   reg  [        HALF_W-1:0] cc_range_reg;
   reg  [        HALF_W-1:0] cc_doppler_reg;
   reg  [         IDX_W-1:0] cc_kept_reg;
+  reg  [        HALF_W-1:0] cross_h1_reg;
+  reg  [        HALF_W-1:0] cross_h2_reg;
+  reg  [        HCNT_W-1:0] cross_n1_reg;
+  reg  [        HCNT_W-1:0] cross_n2_reg;
+  reg  [        HALF_W-1:0] weighted_h1_reg;
+  reg  [        HALF_W-1:0] weighted_h2_reg;
 
   wire [   `ANM_RCNT_W-1:0] nu = ws[`ANM_WS_NU];
   wire [   `ANM_RCNT_W-1:0] nv = ws[`ANM_WS_NV];
+  wire [        HALF_W-1:0] half1;
+  wire [        HALF_W-1:0] half2;
+  wire [        HCNT_W-1:0] count1;
+  wire [        HCNT_W-1:0] count2;
+
+  assign half1  = {1'b0, ws[`ANM_WS_U]} + {3'd0, ws[`ANM_WS_A]};
+  assign half2  = {1'b0, ws[`ANM_WS_V]} + {3'd0, ws[`ANM_WS_B]};
+  assign count1 = nu + {2'd0, td};
+  assign count2 = nv + {2'd0, td};
 
   always @(posedge clk) begin
-    h1_reg[1] <= {1'b0, ws[`ANM_WS_U]} + {3'd0, ws[`ANM_WS_A]};
-    h2_reg[1] <= {1'b0, ws[`ANM_WS_V]} + {3'd0, ws[`ANM_WS_B]};
-    n1_reg[1] <= nu + {2'd0, td};
-    n2_reg[1] <= nv + {2'd0, td};
-    cc_range_reg <= {1'b0, ws[`ANM_WS_UC]} + {1'b0, ws[`ANM_WS_VC]};
-    cc_doppler_reg <= {3'd0, ws[`ANM_WS_AC]} + {3'd0, ws[`ANM_WS_BC]};
-    cc_kept_reg    <= {1'b0, ws[`ANM_WS_NCU]} + {1'b0, ws[`ANM_WS_NCV]}
-                    + {3'd0, ws[`ANM_WS_NCA]} + {3'd0, ws[`ANM_WS_NCB]};
+    h1_reg[1] <= half1;
+    h2_reg[1] <= half2;
+    n1_reg[1] <= count1;
+    n2_reg[1] <= count2;
     full1_reg[1] <= (nu == tr);
     full2_reg[1] <= (nv == tr);
-    os_delay_reg[1] <= os;
     cut_delay_reg[1] <= ws[`ANM_WS_CUT];
     enable_reg[1] <= enable;
+  end
+
+  // Estimator groups of the job
+  wire go_so_job = (est == `ANM_EST_GO) || (est == `ANM_EST_SO);
+  wire weighted_job = (est == `ANM_EST_WCA);
+  wire cc_job = (est == `ANM_EST_CC);
+  wire os_job = (est == `ANM_EST_OS) || (est == `ANM_EST_CMLD) || (est == `ANM_EST_OS2D) ||
+      (est == `ANM_EST_CMLD2D);
+
+  // Operand loads. The product and CC operands load only on the cells of a
+  // look below L in a job whose estimator reads them, so the logic behind
+  // them is quiet in the other jobs.
+  wire look_load = valid && enable;
+  wire cross_load = look_load && go_so_job;
+  wire weighted_load = look_load && weighted_job;
+  wire cc_load = look_load && cc_job;
+  wire os_load = look_load && os_job;
+  wire halves_pass_load = go_so_job;
+
+  // Operands of the cross products, the weighted halves, the CC sums and
+  // the os fields
+  always @(posedge clk) begin
+    if (cross_load) begin
+      cross_h1_reg <= half1;
+      cross_h2_reg <= half2;
+      cross_n1_reg <= count1;
+      cross_n2_reg <= count2;
+    end
+    if (weighted_load) begin
+      weighted_h1_reg <= half1;
+      weighted_h2_reg <= half2;
+    end
+    if (cc_load) begin
+      cc_range_reg <= {1'b0, ws[`ANM_WS_UC]} + {1'b0, ws[`ANM_WS_VC]};
+      cc_doppler_reg <= {3'd0, ws[`ANM_WS_AC]} + {3'd0, ws[`ANM_WS_BC]};
+      cc_kept_reg    <= {1'b0, ws[`ANM_WS_NCU]} + {1'b0, ws[`ANM_WS_NCV]}
+                      + {3'd0, ws[`ANM_WS_NCA]} + {3'd0, ws[`ANM_WS_NCB]};
+    end
+    if (os_load) begin
+      os_delay_reg[1] <= os;
+    end
   end
 
   // Pass-through fields
@@ -85,8 +137,6 @@ module anm_decide_est #(
 
   always @(posedge clk) begin
     for (stage = 2; stage <= LAST; stage = stage + 1) begin
-      h1_reg[stage]        <= h1_reg[stage-1];
-      h2_reg[stage]        <= h2_reg[stage-1];
       n1_reg[stage]        <= n1_reg[stage-1];
       n2_reg[stage]        <= n2_reg[stage-1];
       full1_reg[stage]     <= full1_reg[stage-1];
@@ -94,6 +144,20 @@ module anm_decide_est #(
       os_delay_reg[stage]  <= os_delay_reg[stage-1];
       cut_delay_reg[stage] <= cut_delay_reg[stage-1];
       enable_reg[stage]    <= enable_reg[stage-1];
+    end
+  end
+
+  // Halves past the CA sum, read by GO and SO alone
+  always @(posedge clk) begin
+    h1_reg[2] <= h1_reg[1];
+    h2_reg[2] <= h2_reg[1];
+    if (halves_pass_load) begin
+      h1_reg[3] <= h1_reg[2];
+      h2_reg[3] <= h2_reg[2];
+    end
+    for (stage = 4; stage <= LAST; stage = stage + 1) begin
+      h1_reg[stage] <= h1_reg[stage-1];
+      h2_reg[stage] <= h2_reg[stage-1];
     end
   end
 
@@ -127,25 +191,23 @@ module anm_decide_est #(
   always @(posedge clk) begin
     cc_z_reg[2]     <= {1'b0, cc_range_reg} + {1'b0, cc_doppler_reg};
     cc_n_reg[2]     <= cc_kept_reg;
-    cross1_low_reg  <= h1_reg[1][SPLIT-1:0] * n2_reg[1];
-    cross1_high_reg <= h1_reg[1][HALF_W-1:SPLIT] * n2_reg[1];
-    cross2_low_reg  <= h2_reg[1][SPLIT-1:0] * n1_reg[1];
-    cross2_high_reg <= h2_reg[1][HALF_W-1:SPLIT] * n1_reg[1];
+    cross1_low_reg  <= cross_h1_reg[SPLIT-1:0] * cross_n2_reg;
+    cross1_high_reg <= cross_h1_reg[HALF_W-1:SPLIT] * cross_n2_reg;
+    cross2_low_reg  <= cross_h2_reg[SPLIT-1:0] * cross_n1_reg;
+    cross2_high_reg <= cross_h2_reg[HALF_W-1:SPLIT] * cross_n1_reg;
     for (part = 0; part < 4; part = part + 1) begin
       wa_low_reg[part] <= weight_a_local_reg[(part%2)*WBYTE_W+:WNIBBLE_W] *
-          h1_reg[1][(part/2)*SPLIT+:SPLIT];
+          weighted_h1_reg[(part/2)*SPLIT+:SPLIT];
       wa_high_reg[part] <= weight_a_local_reg[(part%2)*WBYTE_W+WNIBBLE_W+:WNIBBLE_W] *
-          h1_reg[1][(part/2)*SPLIT+:SPLIT];
+          weighted_h1_reg[(part/2)*SPLIT+:SPLIT];
       wb_low_reg[part] <= weight_b_local_reg[(part%2)*WBYTE_W+:WNIBBLE_W] *
-          h2_reg[1][(part/2)*SPLIT+:SPLIT];
+          weighted_h2_reg[(part/2)*SPLIT+:SPLIT];
       wb_high_reg[part] <= weight_b_local_reg[(part%2)*WBYTE_W+WNIBBLE_W+:WNIBBLE_W] *
-          h2_reg[1][(part/2)*SPLIT+:SPLIT];
+          weighted_h2_reg[(part/2)*SPLIT+:SPLIT];
     end
   end
 
-  // Stage 3: cross products, weighted pairs and CA sums. The CA sum takes
-  // the second copy of the halves, because the first drives every partial
-  // product and its load alone would cost a few hundred picoseconds.
+  // Stage 3: cross products, weighted pairs and CA sums
   reg [CROSS_W-1:0] cross1_reg;
   reg [CROSS_W-1:0] cross2_reg;
   reg [WPAIR_W-1:0] weighted_pair_reg[   0:3];

@@ -1,38 +1,53 @@
 // Decision checks: fixed latency, look count, clutter gating, blanking and fusion rules, stagger
-// mode, shadow loads
+// mode, shadow loads, held datapaths
 
 `include "anm_defs.vh"
 
-module anm_decide_chk (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       job_clear,
+module anm_decide_chk #(
+    // Widths of the first registers of each held path, per look
+    parameter int CROSS_W   = 88,
+    parameter int HALVES_W  = 76,
+    parameter int CC_W      = 83,
+    parameter int OS_W      = `ANM_OS_LOOK_W,
+    parameter int LOOK_IN_W = 122,
+    parameter int POOL_W    = 239
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                job_clear,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the look count, fusion, clutter and stagger mode fields are checked
-    input logic [     `ANM_JOB_W-1:0] job_cfg,
+    input logic [              `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       sh_wr_en,
-    input logic                       sh_wr_pooled,
-    input logic [                8:0] sh_wr_addr,
-    input logic                       ws_valid,
-    input logic                       ws_fp_valid,
-    input logic [`ANM_LOOK_BUS_W-1:0] ws_lp_prev,
-    input logic [`ANM_LOOK_BUS_W-1:0] ws_lp_cur,
-    input logic [`ANM_LOOK_BUS_W-1:0] ws_lp_next,
-    input logic [ `ANM_MAX_LOOKS-1:0] ws_blank,
-    input logic [ `ANM_MAX_LOOKS-1:0] cm_look_pass,
-    input logic                       cm_pool_pass,
-    input logic [ `ANM_MAX_LOOKS-1:0] look_declare,
-    input logic                       pool_declare,
-    input logic                       dc_valid,
-    input logic [ `ANM_MAX_LOOKS-1:0] dc_mask,
-    input logic                       dc_fused,
-    input logic [   `ANM_NLOOK_W-1:0] dc_snr_l,
-    input logic [ `ANM_MAX_LOOKS-1:0] dc_blank,
-    input logic                       dc_fp_valid,
-    input logic [`ANM_LOOK_BUS_W-1:0] dc_lp_prev,
-    input logic [`ANM_LOOK_BUS_W-1:0] dc_lp_cur,
-    input logic [`ANM_LOOK_BUS_W-1:0] dc_lp_next
+    input logic                                sh_wr_en,
+    input logic                                sh_wr_pooled,
+    input logic [                         8:0] sh_wr_addr,
+    input logic                                ws_valid,
+    input logic                                ws_fp_valid,
+    input logic [         `ANM_LOOK_BUS_W-1:0] ws_lp_prev,
+    input logic [         `ANM_LOOK_BUS_W-1:0] ws_lp_cur,
+    input logic [         `ANM_LOOK_BUS_W-1:0] ws_lp_next,
+    input logic [          `ANM_MAX_LOOKS-1:0] ws_blank,
+    input logic [          `ANM_MAX_LOOKS-1:0] cm_look_pass,
+    input logic                                cm_pool_pass,
+    input logic [          `ANM_MAX_LOOKS-1:0] look_declare,
+    input logic                                pool_declare,
+    input logic                                dc_valid,
+    input logic [          `ANM_MAX_LOOKS-1:0] dc_mask,
+    input logic                                dc_fused,
+    input logic [            `ANM_NLOOK_W-1:0] dc_snr_l,
+    input logic [          `ANM_MAX_LOOKS-1:0] dc_blank,
+    input logic                                dc_fp_valid,
+    input logic [         `ANM_LOOK_BUS_W-1:0] dc_lp_prev,
+    input logic [         `ANM_LOOK_BUS_W-1:0] dc_lp_cur,
+    input logic [         `ANM_LOOK_BUS_W-1:0] dc_lp_next,
+    input logic [  `ANM_MAX_LOOKS*CROSS_W-1:0] cross_operands,
+    input logic [ `ANM_MAX_LOOKS*HALVES_W-1:0] go_so_halves,
+    input logic [ `ANM_MAX_LOOKS*HALVES_W-1:0] weighted_halves,
+    input logic [     `ANM_MAX_LOOKS*CC_W-1:0] cc_operands,
+    input logic [     `ANM_MAX_LOOKS*OS_W-1:0] os_operands,
+    input logic [`ANM_MAX_LOOKS*LOOK_IN_W-1:0] look_operands,
+    input logic [                  POOL_W-1:0] pool_operands
 );
 
   localparam int LATENCY = 17;
@@ -217,33 +232,232 @@ module anm_decide_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(sh_wr_en && ws_valid))
   else $error("decide: shadow load while cells are in flight");
 
+  // Held datapaths. The job settings are taken at job_clear as the unit takes
+  // them, and a register loaded on one edge was enabled by the settings of
+  // the cycle before, hence the $past on each condition.
+  logic [`ANM_EST_W-1:0] held_est_reg;
+  logic [`ANM_NLOOK_W-1:0] held_looks_reg;
+  logic held_pooled_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_est_reg    <= `ANM_EST_CA;
+      held_looks_reg  <= '0;
+      held_pooled_reg <= 1'b0;
+    end else if (job_clear) begin
+      held_est_reg    <= job_cfg[`ANM_JOB_EST];
+      held_looks_reg  <= job_cfg[`ANM_JOB_LOOKS];
+      held_pooled_reg <= job_cfg[`ANM_JOB_POOLED];
+    end
+  end
+
+  logic go_so_job;
+  logic weighted_job;
+  logic cc_job;
+  logic os_job;
+
+  assign go_so_job = (held_est_reg == `ANM_EST_GO) || (held_est_reg == `ANM_EST_SO);
+  assign weighted_job = (held_est_reg == `ANM_EST_WCA);
+  assign cc_job = (held_est_reg == `ANM_EST_CC);
+  assign os_job = (held_est_reg == `ANM_EST_OS) || (held_est_reg == `ANM_EST_CMLD) ||
+      (held_est_reg == `ANM_EST_OS2D) || (held_est_reg == `ANM_EST_CMLD2D);
+
+  for (genvar l = 0; l < `ANM_MAX_LOOKS; l++) begin : g_held
+    a_hold_go_so :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        go_so_job
+    ) |-> $stable(
+        cross_operands[l*CROSS_W+:CROSS_W]
+    ))
+    else $error("decide: cross product operands moved outside GO and SO");
+
+    a_hold_go_so_halves :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        go_so_job
+    ) |-> $stable(
+        go_so_halves[l*HALVES_W+:HALVES_W]
+    ))
+    else $error("decide: GO and SO halves moved outside GO and SO");
+
+    a_hold_weighted :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        weighted_job
+    ) |-> $stable(
+        weighted_halves[l*HALVES_W+:HALVES_W]
+    ))
+    else $error("decide: weighted halves moved outside WCA");
+
+    a_hold_cc :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        cc_job
+    ) |-> $stable(
+        cc_operands[l*CC_W+:CC_W]
+    ))
+    else $error("decide: CC sums moved outside CC");
+
+    a_hold_os :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        os_job
+    ) |-> $stable(
+        os_operands[l*OS_W+:OS_W]
+    ))
+    else $error("decide: os fields moved outside the OS and CMLD estimators");
+
+    // The window sums of a look at or above L are zero from winsum, which
+    // takes the new look count in the cycle after job_clear, so the first
+    // registers settle three cycles after it
+    a_hold_idle_look :
+    assert property (@(posedge clk) disable iff (!rst_n) age_reg >= 5'd3 && l >= int'($past(
+        held_looks_reg
+    )) |-> $stable(
+        {
+          look_operands[l*LOOK_IN_W+:LOOK_IN_W],
+          cross_operands[l*CROSS_W+:CROSS_W],
+          weighted_halves[l*HALVES_W+:HALVES_W],
+          cc_operands[l*CC_W+:CC_W],
+          os_operands[l*OS_W+:OS_W]
+        }
+    ))
+    else $error("decide: a look at or above L moved its estimate operands");
+  end
+
+  a_hold_pooled :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      held_pooled_reg
+  ) |-> $stable(
+      pool_operands
+  ))
+  else $error("decide: pooled sums moved outside a pooled job");
+
 endmodule
 
 bind anm_decide anm_decide_chk u_decide_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .job_clear   (job_clear),
-    .job_cfg     (job_cfg),
-    .sh_wr_en    (sh_wr_en),
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_clear(job_clear),
+    .job_cfg(job_cfg),
+    .sh_wr_en(sh_wr_en),
     .sh_wr_pooled(sh_wr_pooled),
-    .sh_wr_addr  (sh_wr_addr),
-    .ws_valid    (ws_valid),
-    .ws_blank    (ws_blank),
+    .sh_wr_addr(sh_wr_addr),
+    .ws_valid(ws_valid),
+    .ws_blank(ws_blank),
     .cm_look_pass(cm_look_pass),
     .cm_pool_pass(cm_pool_pass),
     .look_declare(look_declare),
     .pool_declare(pool_declare),
-    .dc_valid    (dc_valid),
-    .dc_mask     (dc_mask),
-    .dc_fused    (dc_fused),
-    .dc_snr_l    (dc_snr_l),
-    .dc_blank    (dc_blank),
-    .ws_fp_valid (ws_fp_valid),
-    .ws_lp_prev  (ws_lp_prev),
-    .ws_lp_cur   (ws_lp_cur),
-    .ws_lp_next  (ws_lp_next),
-    .dc_fp_valid (dc_fp_valid),
-    .dc_lp_prev  (dc_lp_prev),
-    .dc_lp_cur   (dc_lp_cur),
-    .dc_lp_next  (dc_lp_next)
+    .dc_valid(dc_valid),
+    .dc_mask(dc_mask),
+    .dc_fused(dc_fused),
+    .dc_snr_l(dc_snr_l),
+    .dc_blank(dc_blank),
+    .ws_fp_valid(ws_fp_valid),
+    .ws_lp_prev(ws_lp_prev),
+    .ws_lp_cur(ws_lp_cur),
+    .ws_lp_next(ws_lp_next),
+    .dc_fp_valid(dc_fp_valid),
+    .dc_lp_prev(dc_lp_prev),
+    .dc_lp_cur(dc_lp_cur),
+    .dc_lp_next(dc_lp_next),
+    .cross_operands({
+      g_look[3].u_est.cross_h1_reg,
+      g_look[3].u_est.cross_h2_reg,
+      g_look[3].u_est.cross_n1_reg,
+      g_look[3].u_est.cross_n2_reg,
+      g_look[2].u_est.cross_h1_reg,
+      g_look[2].u_est.cross_h2_reg,
+      g_look[2].u_est.cross_n1_reg,
+      g_look[2].u_est.cross_n2_reg,
+      g_look[1].u_est.cross_h1_reg,
+      g_look[1].u_est.cross_h2_reg,
+      g_look[1].u_est.cross_n1_reg,
+      g_look[1].u_est.cross_n2_reg,
+      g_look[0].u_est.cross_h1_reg,
+      g_look[0].u_est.cross_h2_reg,
+      g_look[0].u_est.cross_n1_reg,
+      g_look[0].u_est.cross_n2_reg
+    }),
+    .go_so_halves({
+      g_look[3].u_est.h1_reg[3],
+      g_look[3].u_est.h2_reg[3],
+      g_look[2].u_est.h1_reg[3],
+      g_look[2].u_est.h2_reg[3],
+      g_look[1].u_est.h1_reg[3],
+      g_look[1].u_est.h2_reg[3],
+      g_look[0].u_est.h1_reg[3],
+      g_look[0].u_est.h2_reg[3]
+    }),
+    .weighted_halves({
+      g_look[3].u_est.weighted_h1_reg,
+      g_look[3].u_est.weighted_h2_reg,
+      g_look[2].u_est.weighted_h1_reg,
+      g_look[2].u_est.weighted_h2_reg,
+      g_look[1].u_est.weighted_h1_reg,
+      g_look[1].u_est.weighted_h2_reg,
+      g_look[0].u_est.weighted_h1_reg,
+      g_look[0].u_est.weighted_h2_reg
+    }),
+    .cc_operands({
+      g_look[3].u_est.cc_range_reg,
+      g_look[3].u_est.cc_doppler_reg,
+      g_look[3].u_est.cc_kept_reg,
+      g_look[2].u_est.cc_range_reg,
+      g_look[2].u_est.cc_doppler_reg,
+      g_look[2].u_est.cc_kept_reg,
+      g_look[1].u_est.cc_range_reg,
+      g_look[1].u_est.cc_doppler_reg,
+      g_look[1].u_est.cc_kept_reg,
+      g_look[0].u_est.cc_range_reg,
+      g_look[0].u_est.cc_doppler_reg,
+      g_look[0].u_est.cc_kept_reg
+    }),
+    .os_operands({
+      g_look[3].u_est.os_delay_reg[1],
+      g_look[2].u_est.os_delay_reg[1],
+      g_look[1].u_est.os_delay_reg[1],
+      g_look[0].u_est.os_delay_reg[1]
+    }),
+    .look_operands({
+      g_look[3].u_est.h1_reg[1],
+      g_look[3].u_est.h2_reg[1],
+      g_look[3].u_est.n1_reg[1],
+      g_look[3].u_est.n2_reg[1],
+      g_look[3].u_est.full1_reg[1],
+      g_look[3].u_est.full2_reg[1],
+      g_look[3].u_est.cut_delay_reg[1],
+      g_look[2].u_est.h1_reg[1],
+      g_look[2].u_est.h2_reg[1],
+      g_look[2].u_est.n1_reg[1],
+      g_look[2].u_est.n2_reg[1],
+      g_look[2].u_est.full1_reg[1],
+      g_look[2].u_est.full2_reg[1],
+      g_look[2].u_est.cut_delay_reg[1],
+      g_look[1].u_est.h1_reg[1],
+      g_look[1].u_est.h2_reg[1],
+      g_look[1].u_est.n1_reg[1],
+      g_look[1].u_est.n2_reg[1],
+      g_look[1].u_est.full1_reg[1],
+      g_look[1].u_est.full2_reg[1],
+      g_look[1].u_est.cut_delay_reg[1],
+      g_look[0].u_est.h1_reg[1],
+      g_look[0].u_est.h2_reg[1],
+      g_look[0].u_est.n1_reg[1],
+      g_look[0].u_est.n2_reg[1],
+      g_look[0].u_est.full1_reg[1],
+      g_look[0].u_est.full2_reg[1],
+      g_look[0].u_est.cut_delay_reg[1]
+    }),
+    .pool_operands({
+      pool_z_low_pair_reg[1],
+      pool_z_low_pair_reg[0],
+      pool_z_high_pair_reg[1],
+      pool_z_high_pair_reg[0],
+      pool_m_pair_reg[1],
+      pool_m_pair_reg[0],
+      pool_n_pair_reg[1],
+      pool_n_pair_reg[0],
+      pool_cut_pair_reg[1],
+      pool_cut_pair_reg[0],
+      pool_ok_pair_reg,
+      pool_t_reg
+    })
 );
