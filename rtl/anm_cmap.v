@@ -86,6 +86,7 @@ module anm_cmap #(
   // Job settings
   reg reads_reg;
   reg writes_reg;
+  reg tests_reg;
   reg [`ANM_CM_SHIFT_W-1:0] shift_reg;
   reg [`ANM_CM_TC_W-1:0] tc_reg;
   reg [LOOKS*`ANM_CM_TC_W-1:0] look_tc_reg;
@@ -108,12 +109,14 @@ module anm_cmap #(
   wire                          job_reads = (job_mode == `ANM_CM_LEARN) ||
       (job_mode == `ANM_CM_DETECT) || (job_mode == `ANM_CM_ALONE);
   wire job_writes = job_reads || (job_mode == `ANM_CM_INIT);
+  wire job_tests = (job_mode == `ANM_CM_DETECT) || (job_mode == `ANM_CM_ALONE);
   integer l;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       reads_reg      <= 1'b0;
       writes_reg     <= 1'b0;
+      tests_reg      <= 1'b0;
       shift_reg      <= {`ANM_CM_SHIFT_W{1'b0}};
       tc_reg         <= {`ANM_CM_TC_W{1'b0}};
       look_tc_reg    <= {(LOOKS * `ANM_CM_TC_W) {1'b0}};
@@ -126,6 +129,7 @@ module anm_cmap #(
     end else if (job_clear) begin
       reads_reg <= job_reads;
       writes_reg <= job_writes;
+      tests_reg <= job_tests;
       // Init writes CUT*2^32, which is the update of a zero word at shift 0
       shift_reg <= job_reads ? job_cfg[`ANM_JOB_CM_SHIFT] : {`ANM_CM_SHIFT_W{1'b0}};
       tc_reg <= job_cfg[`ANM_JOB_CM_TC];
@@ -201,6 +205,7 @@ module anm_cmap #(
   reg [TEST_STAGE:1] row_end_reg;
   reg [TEST_STAGE:1] chunk_end_reg;
   reg [LOOKS*CUT_W-1:0] cut_reg[1:TEST_STAGE];
+  reg [LOOKS*CUT_W-1:0] test_cut_reg;
   reg [LOOKS-1:0] blank_reg[1:TEST_STAGE];
 
   always @(posedge clk) begin
@@ -211,21 +216,32 @@ module anm_cmap #(
     end
   end
 
-  // CUTs of looks beyond L and of empty cycles are zero for the pooled sums
+  // CUTs of looks beyond L and of empty cycles are zero for the pooled sums.
+  // A job that leaves the map alone holds the CUTs and blanks, and one
+  // without clutter tests holds the tests' own copies of the CUTs and words.
+  wire cell_load = writes_reg;
+  wire test_load = tests_reg;
+
   always @(posedge clk) begin
     row_end_reg   <= {row_end_reg[TEST_STAGE-1:1], cell_row_end};
     chunk_end_reg <= {chunk_end_reg[TEST_STAGE-1:1], cell_chunk_end};
-    for (l = 0; l < LOOKS; l = l + 1) begin
-      cut_reg[1][l*CUT_W+:CUT_W] <= (ws_valid && look_en_reg[l]) ?
-          ws_look[l*`ANM_WS_LOOK_W+:CUT_W] : {CUT_W{1'b0}};
+    if (cell_load) begin
+      for (l = 0; l < LOOKS; l = l + 1) begin
+        cut_reg[1][l*CUT_W+:CUT_W] <= (ws_valid && look_en_reg[l]) ?
+            ws_look[l*`ANM_WS_LOOK_W+:CUT_W] : {CUT_W{1'b0}};
+      end
+      blank_reg[1] <= ws_valid ? (ws_blank & look_en_reg) : {LOOKS{1'b0}};
     end
     cut_reg[2]   <= cut_reg[1];
-    blank_reg[1] <= ws_valid ? (ws_blank & look_en_reg) : {LOOKS{1'b0}};
     blank_reg[2] <= blank_reg[1];
+    if (test_load) begin
+      test_cut_reg <= cut_reg[1];
+    end
   end
 
   // Prefetch and FIFOs
   wire [LOOKS*WORD_W-1:0] word;
+  wire [LOOKS*WORD_W-1:0] test_word;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the checker
   wire [LOOKS*CREDIT_W-1:0] credit;
@@ -260,6 +276,8 @@ module anm_cmap #(
       .cell_read   (cell_valid && reads_reg),
       .cell_row_end(cell_row_end),
       .cell_word   (word),
+      .test_load   (test_load),
+      .test_word   (test_word),
       .credit      (credit),
       .quiet       (fetch_quiet)
   );
@@ -270,17 +288,19 @@ module anm_cmap #(
   anm_cmap_update #(
       .PASS_DELAY(PASS_DELAY)
   ) u_update (
-      .clk      (clk),
-      .shift    (shift_reg),
-      .tc       (tc_reg),
-      .look_tc  (look_tc_reg),
-      .look_en  (look_en_reg),
-      .cut      (cut_reg[TEST_STAGE]),
-      .blank    (blank_reg[TEST_STAGE]),
-      .word     (word),
-      .new_word (new_word),
-      .look_pass(cm_look_pass),
-      .pool_pass(cm_pool_pass)
+      .clk       (clk),
+      .shift     (shift_reg),
+      .tc        (tc_reg),
+      .look_tc   (look_tc_reg),
+      .look_en   (look_en_reg),
+      .update_cut(cut_reg[TEST_STAGE]),
+      .blank     (blank_reg[TEST_STAGE]),
+      .word      (word),
+      .cut       (test_cut_reg),
+      .test_word (test_word),
+      .new_word  (new_word),
+      .look_pass (cm_look_pass),
+      .pool_pass (cm_pool_pass)
   );
 
   reg [UPDATE_CYCLES:1] update_valid_reg;

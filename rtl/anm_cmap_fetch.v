@@ -43,6 +43,9 @@ module anm_cmap_fetch #(
     input  wire                                     cell_read,
     input  wire                                     cell_row_end,
     output wire [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] cell_word,
+    // Copy of the words for the clutter tests, loaded only when test_load
+    input  wire                                     test_load,
+    output wire [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] test_word,
     // State seen by the checker and the idle flag
     output wire [      `ANM_MAX_LOOKS*CREDIT_W-1:0] credit,
     output wire                                     quiet
@@ -236,6 +239,7 @@ module anm_cmap_fetch #(
       reg [PTR_W-1:0] wr_ptr_reg;
       reg [CREDIT_W-1:0] ready_reg;
       reg [WORD_W-1:0] word_reg;
+      reg [WORD_W-1:0] test_word_reg;
       wire [DATA_W-1:0] ram_rd_data;
       wire take = (gen_look_reg == LOOK_ID) && load;
       wire free = beat_end && look_en[g];
@@ -282,11 +286,24 @@ module anm_cmap_fetch #(
         end
       end
 
+      // The multipliers of the tests sit right behind this copy, so jobs
+      // without clutter tests hold it instead of the products
+      always @(posedge clk) begin
+        if (test_load) begin
+          if (read_valid_reg && look_en[g]) begin
+            test_word_reg <= ram_rd_data[read_lane_reg*WORD_W+:WORD_W];
+          end else begin
+            test_word_reg <= {WORD_W{1'b0}};
+          end
+        end
+      end
+
       assign ready_nonzero[g] = (ready_reg != {CREDIT_W{1'b0}});
       assign has_one[g] = !look_en[g] || ready_nonzero[g] || arrive[g];
       assign has_two[g] = !look_en[g] || (ready_reg > {{(CREDIT_W - 1) {1'b0}}, 1'b1}) ||
           (ready_nonzero[g] && arrive[g]);
       assign cell_word[g*WORD_W+:WORD_W] = word_reg;
+      assign test_word[g*WORD_W+:WORD_W] = test_word_reg;
       assign credit[g*CREDIT_W+:CREDIT_W] = credit_reg[g];
     end
   endgenerate

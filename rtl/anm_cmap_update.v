@@ -4,7 +4,9 @@
 // the pooled test does the same on the sums over the looks. The update
 // C' = C + floor((CUT*2^32 - C)/2^s) is done in 32-bit halves over three
 // stages, and a zero shift gives the Init value CUT*2^32 when C is zero.
-// A blanked cell keeps C, and the clutter tests ignore the blanking.
+// A blanked cell keeps C, and the clutter tests ignore the blanking. The
+// tests take their own copies of the CUTs and words, which stay still in jobs
+// without clutter tests.
 
 `include "anm_defs.vh"
 
@@ -17,9 +19,15 @@ module anm_cmap_update #(
     input  wire [                 `ANM_CM_TC_W-1:0] tc,
     input  wire [  `ANM_MAX_LOOKS*`ANM_CM_TC_W-1:0] look_tc,
     input  wire [               `ANM_MAX_LOOKS-1:0] look_en,
-    input  wire [   `ANM_MAX_LOOKS*`ANM_WORD_W-1:0] cut,
+    input  wire [   `ANM_MAX_LOOKS*`ANM_WORD_W-1:0] update_cut,
     input  wire [               `ANM_MAX_LOOKS-1:0] blank,
     input  wire [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] word,
+    // Copies of the CUTs and words for the clutter tests
+    input  wire [   `ANM_MAX_LOOKS*`ANM_WORD_W-1:0] cut,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The tests drop the fraction bits of C
+    input  wire [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] test_word,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] new_word,
     output wire [               `ANM_MAX_LOOKS-1:0] look_pass,
     output wire                                     pool_pass
@@ -51,8 +59,10 @@ module anm_cmap_update #(
   genvar g;
   generate
     for (g = 0; g < LOOKS; g = g + 1) begin : g_look
-      wire [ CUT_W-1:0] cut_in = cut[g*CUT_W+:CUT_W];
+      wire [ CUT_W-1:0] cut_in = update_cut[g*CUT_W+:CUT_W];
       wire [WORD_W-1:0] c_in = word[g*WORD_W+:WORD_W];
+      wire [ CUT_W-1:0] test_cut_in = cut[g*CUT_W+:CUT_W];
+      wire [   Z_W-1:0] test_z = test_word[g*WORD_W+C_DROP+:Z_W];
 
       // Difference CUT*2^32 - C, the high half picked by the low borrow
       reg  [HALF_W-1:0] diff_low_reg;
@@ -109,9 +119,9 @@ module anm_cmap_update #(
           .T_W  (`ANM_CM_TC_W)
       ) u_mulcmp (
           .clk     (clk),
-          .cut     (cut_in),
+          .cut     (test_cut_in),
           .t       (look_tc[g*`ANM_CM_TC_W+:`ANM_CM_TC_W]),
-          .z       (c_in[WORD_W-1:C_DROP]),
+          .z       (test_z),
           .enable  (look_en[g]),
           .pass_reg(declare)
       );
@@ -140,10 +150,10 @@ module anm_cmap_update #(
     for (stage = 0; stage < 2; stage = stage + 1) begin
       pair_cut_reg[stage] <= {1'b0, cut[2*stage*CUT_W+:CUT_W]} +
           {1'b0, cut[(2*stage+1)*CUT_W+:CUT_W]};
-      pair_low_reg[stage] <= {1'b0, word[2*stage*WORD_W+C_DROP+:Z_HALF_W]} +
-          {1'b0, word[(2*stage+1)*WORD_W+C_DROP+:Z_HALF_W]};
-      pair_high_reg[2*stage] <= word[2*stage*WORD_W+C_DROP+Z_HALF_W+:Z_HALF_W];
-      pair_high_reg[2*stage+1] <= word[(2*stage+1)*WORD_W+C_DROP+Z_HALF_W+:Z_HALF_W];
+      pair_low_reg[stage] <= {1'b0, test_word[2*stage*WORD_W+C_DROP+:Z_HALF_W]} +
+          {1'b0, test_word[(2*stage+1)*WORD_W+C_DROP+:Z_HALF_W]};
+      pair_high_reg[2*stage] <= test_word[2*stage*WORD_W+C_DROP+Z_HALF_W+:Z_HALF_W];
+      pair_high_reg[2*stage+1] <= test_word[(2*stage+1)*WORD_W+C_DROP+Z_HALF_W+:Z_HALF_W];
       pair_z_reg[stage] <= {
         {1'b0, pair_high_reg[2*stage]} + {1'b0, pair_high_reg[2*stage+1]} +
             {{Z_HALF_W{1'b0}}, pair_low_reg[stage][Z_HALF_W]},

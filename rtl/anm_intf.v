@@ -118,17 +118,19 @@ module anm_intf #(
     end
   end
 
-  // Nf*D of every look, one bit of D a cycle after the clear
+  // Nf*D of every look, one bit of D a cycle after the clear. Only Absolute
+  // jobs read it, and any other job leaves it as it was.
   reg [DOPPLER_W-1:0] floor_bits_reg;
   reg [FLOOR_W-1:0] floor_step_reg[0:LOOKS-1];
   reg [FLOOR_W-1:0] floor_reg[0:LOOKS-1];
   wire floor_ready = (floor_bits_reg == {DOPPLER_W{1'b0}});
+  wire floor_load = (job_cfg[`ANM_JOB_IF_MODE] == `ANM_IF_ABSOLUTE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       floor_bits_reg <= {DOPPLER_W{1'b0}};
     end else if (job_clear) begin
-      floor_bits_reg <= job_cfg[`ANM_JOB_DOPPLER];
+      floor_bits_reg <= floor_load ? job_cfg[`ANM_JOB_DOPPLER] : {DOPPLER_W{1'b0}};
     end else begin
       floor_bits_reg <= {1'b0, floor_bits_reg[DOPPLER_W-1:1]};
     end
@@ -137,8 +139,10 @@ module anm_intf #(
   always @(posedge clk) begin
     for (l = 0; l < LOOKS; l = l + 1) begin
       if (job_clear) begin
-        floor_step_reg[l] <= {{(FLOOR_W - WORD_W) {1'b0}}, job_cfg[`ANM_JOB_IF_NF(l)+:WORD_W]};
-        floor_reg[l]      <= {FLOOR_W{1'b0}};
+        if (floor_load) begin
+          floor_step_reg[l] <= {{(FLOOR_W - WORD_W) {1'b0}}, job_cfg[`ANM_JOB_IF_NF(l)+:WORD_W]};
+          floor_reg[l]      <= {FLOOR_W{1'b0}};
+        end
       end else if (!floor_ready) begin
         floor_step_reg[l] <= {floor_step_reg[l][FLOOR_W-2:0], 1'b0};
         if (floor_bits_reg[0]) begin

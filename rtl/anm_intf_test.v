@@ -49,17 +49,21 @@ module anm_intf_test #(
     end
   end
 
-  // Pair minima
+  // Pair minima. The sums load only with a column, because the RAM output
+  // also moves with every read-modify-write of pass 1.
   reg [SUM_W-1:0] sum_reg[0:LOOKS-1];
   reg [SUM_W-1:0] low_pair_reg;
   reg [SUM_W-1:0] high_pair_reg;
+  wire sum_load = col_valid;
 
   always @(posedge clk) begin
-    for (l = 0; l < LOOKS; l = l + 1) begin
-      sum_reg[l] <= look_sum[l];
+    if (sum_load) begin
+      for (l = 0; l < LOOKS; l = l + 1) begin
+        sum_reg[l] <= look_sum[l];
+      end
+      low_pair_reg  <= (look_sum[1] < look_sum[0]) ? look_sum[1] : look_sum[0];
+      high_pair_reg <= (look_sum[3] < look_sum[2]) ? look_sum[3] : look_sum[2];
     end
-    low_pair_reg  <= (look_sum[1] < look_sum[0]) ? look_sum[1] : look_sum[0];
-    high_pair_reg <= (look_sum[3] < look_sum[2]) ? look_sum[3] : look_sum[2];
   end
 
   // Smallest other sum, or the floor
@@ -74,10 +78,15 @@ module anm_intf_test #(
     other[3] = (sum_reg[2] < low_pair_reg) ? sum_reg[2] : low_pair_reg;
   end
 
+  // Looks beyond L keep their Z, since other[] still moves with the used looks
+  wire [LOOKS-1:0] z_load = look_used;
+
   always @(posedge clk) begin
     for (l = 0; l < LOOKS; l = l + 1) begin
       cut_reg[l] <= sum_reg[l];
-      z_reg[l]   <= cross_mode ? {1'b0, other[l]} : look_floor[l*Z_W+:Z_W];
+      if (z_load[l]) begin
+        z_reg[l] <= cross_mode ? {1'b0, other[l]} : look_floor[l*Z_W+:Z_W];
+      end
     end
   end
 

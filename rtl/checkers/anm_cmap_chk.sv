@@ -42,7 +42,12 @@ module anm_cmap_chk (
     input logic [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] test_word,
     input logic [`ANM_MAX_LOOKS*`ANM_WORD_W-1:0] test_cut,
     input logic new_valid,
-    input logic [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] new_word
+    input logic [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] new_word,
+    // First registers of the update and the tests
+    input logic [`ANM_MAX_LOOKS*`ANM_WORD_W-1:0] cell_cut,
+    input logic [`ANM_MAX_LOOKS-1:0] cell_blank,
+    input logic [`ANM_MAX_LOOKS*`ANM_WORD_W-1:0] hold_test_cut,
+    input logic [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] hold_test_word
 );
 
   localparam int Looks = `ANM_MAX_LOOKS;
@@ -497,6 +502,39 @@ module anm_cmap_chk (
       cell_valid[PassStage] && tests |-> cm_pool_pass == exp_pool_pass[PassStage])
   else $error("cmap: pooled pass %b, expected %b", cm_pool_pass, exp_pool_pass[PassStage]);
 
+  // Held paths. A job that does not write the map holds the cells at the
+  // update's input, and one without clutter tests holds the tests' operands.
+  // Each register loads on the edge after the setting it obeys, hence the
+  // one-cycle implication. Looks beyond L load zero or hold, so a register
+  // held from an earlier job may drop to zero once.
+  a_cell_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !writes |=> $stable({cell_cut, cell_blank}))
+  else $error("cmap: cell operands moved in a job that does not write the map");
+
+  a_test_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tests |=> $stable({hold_test_cut, hold_test_word}))
+  else $error("cmap: clutter test operands moved in a job without clutter tests");
+
+  for (genvar g = 0; g < Looks; g++) begin : g_look_hold
+    wire [CutW-1:0] cut_of_look = cell_cut[g*CutW+:CutW];
+    wire blank_of_look = cell_blank[g];
+    wire [CutW-1:0] test_cut_of_look = hold_test_cut[g*CutW+:CutW];
+    wire [WordW-1:0] word_of_look = test_word[g*WordW+:WordW];
+    wire [WordW-1:0] test_word_of_look = hold_test_word[g*WordW+:WordW];
+
+    a_look_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g >= looks && !job_clear |=>
+        ($stable(cut_of_look) || cut_of_look == '0) &&
+        ($stable(blank_of_look) || !blank_of_look) &&
+        ($stable(test_cut_of_look) || test_cut_of_look == '0) &&
+        ($stable(word_of_look) || word_of_look == '0) &&
+        ($stable(test_word_of_look) || test_word_of_look == '0))
+    else $error("cmap: operands of look %0d moved beyond the job's looks", g);
+  end
+
   // Write requests: order, address, beats and last words
   wire wr_fire = wr_req_valid && wr_req_ready;
   int wr_d, wr_k, wr_l, wr_reqs, wr_acks, beats_requested, beats_sent;
@@ -705,7 +743,11 @@ bind anm_cmap anm_cmap_chk u_cmap_chk (
     .test_word        (word),
     .test_cut         (cut_reg[TEST_STAGE]),
     .new_valid        (update_valid_reg[UPDATE_CYCLES]),
-    .new_word         (new_word)
+    .new_word         (new_word),
+    .cell_cut         (cut_reg[1]),
+    .cell_blank       (blank_reg[1]),
+    .hold_test_cut    (test_cut_reg),
+    .hold_test_word   (test_word)
 );
 
 bind anm_cmap_write anm_cmap_write_chk u_cmap_write_chk (

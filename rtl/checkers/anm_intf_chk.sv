@@ -5,38 +5,41 @@
 module anm_intf_chk #(
     parameter int MAX_RANGE = `ANM_MAX_RANGE
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      job_clear,
-    input logic                      unwind,
-    input logic                      mw_fire,
-    input logic [   `ANM_LOOK_W-1:0] mw_look,
-    input logic                      mw_row_end,
-    input logic [  `ANM_RANGE_W-1:0] bl_col,
-    input logic [`ANM_MAX_LOOKS-1:0] bl_flags,
-    input logic                      iw_req_valid,
-    input logic                      iw_req_ready,
-    input logic [   `ANM_ADDR_W-1:0] iw_req_addr,
-    input logic [  `ANM_BEATS_W-1:0] iw_req_beats,
-    input logic                      iw_data_valid,
-    input logic                      iw_data_ready,
-    input logic [   `ANM_DATA_W-1:0] iw_data,
-    input logic                      iw_ack,
-    input logic                      intf_done,
-    input logic                      intf_idle,
-    input logic [ `ANM_NBLANK_W-1:0] blank_count,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             job_clear,
+    input logic                             unwind,
+    input logic                             mw_fire,
+    input logic [          `ANM_LOOK_W-1:0] mw_look,
+    input logic                             mw_row_end,
+    input logic [         `ANM_RANGE_W-1:0] bl_col,
+    input logic [       `ANM_MAX_LOOKS-1:0] bl_flags,
+    input logic                             iw_req_valid,
+    input logic                             iw_req_ready,
+    input logic [          `ANM_ADDR_W-1:0] iw_req_addr,
+    input logic [         `ANM_BEATS_W-1:0] iw_req_beats,
+    input logic                             iw_data_valid,
+    input logic                             iw_data_ready,
+    input logic [          `ANM_DATA_W-1:0] iw_data,
+    input logic                             iw_ack,
+    input logic                             intf_done,
+    input logic                             intf_idle,
+    input logic [        `ANM_NBLANK_W-1:0] blank_count,
     // Internal state
-    input logic [`ANM_IF_MODE_W-1:0] mode,
-    input logic [  `ANM_NLOOK_W-1:0] looks,
-    input logic [  `ANM_RANGE_W-1:0] range,
-    input logic [   `ANM_ADDR_W-1:0] mask_base,
-    input logic                      stopped,
-    input logic                      take_word,
-    input logic                      inq_in_ready,
-    input logic [   `ANM_LOOK_W-1:0] in_look,
-    input logic [  `ANM_RANGE_W-1:0] in_col,
-    input logic                      pass_done,
-    input logic [   4*MAX_RANGE-1:0] flags
+    input logic [       `ANM_IF_MODE_W-1:0] mode,
+    input logic [         `ANM_NLOOK_W-1:0] looks,
+    input logic [         `ANM_RANGE_W-1:0] range,
+    input logic [          `ANM_ADDR_W-1:0] mask_base,
+    input logic                             stopped,
+    input logic                             take_word,
+    input logic                             inq_in_ready,
+    input logic [          `ANM_LOOK_W-1:0] in_look,
+    input logic [         `ANM_RANGE_W-1:0] in_col,
+    input logic                             pass_done,
+    input logic [          4*MAX_RANGE-1:0] flags,
+    // First registers of the floor and the column sums
+    input logic [      8*`ANM_IF_SUM_W+7:0] floors,
+    input logic [`ANM_WORD_W+`ANM_LOOK_W:0] rmw_operands
 );
 
   wire active = (mode != `ANM_IF_OFF);
@@ -178,6 +181,19 @@ module anm_intf_chk #(
       intf_idle |-> acks == requests && beats_sent == `ANM_IF_MASK_BEATS * requests)
   else $error("idle with mask writes outstanding");
 
+  // Held paths. Only Absolute jobs compute Nf*D, and a job without blanking
+  // never starts a read-modify-write of the column sums.
+  a_floor_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode != `ANM_IF_ABSOLUTE && !job_clear |=> $stable(
+      floors
+  ))
+  else $error("intf: floor moved in a job that is not Absolute");
+
+  a_sum_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !active |=> $stable(rmw_operands))
+  else $error("intf: column sum operands moved in a job without blanking");
+
   // Cover points
   c_absolute_done :
   cover property (@(posedge clk) disable iff (!rst_n) intf_done && mode == `ANM_IF_ABSOLUTE);
@@ -200,35 +216,82 @@ endmodule
 bind anm_intf anm_intf_chk #(
     .MAX_RANGE(MAX_RANGE)
 ) u_intf_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_clear    (job_clear),
-    .unwind       (unwind),
-    .mw_fire      (mw_fire),
-    .mw_look      (mw_look),
-    .mw_row_end   (mw_row_end),
-    .bl_col       (bl_col),
-    .bl_flags     (bl_flags),
-    .iw_req_valid (iw_req_valid),
-    .iw_req_ready (iw_req_ready),
-    .iw_req_addr  (iw_req_addr),
-    .iw_req_beats (iw_req_beats),
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_clear(job_clear),
+    .unwind(unwind),
+    .mw_fire(mw_fire),
+    .mw_look(mw_look),
+    .mw_row_end(mw_row_end),
+    .bl_col(bl_col),
+    .bl_flags(bl_flags),
+    .iw_req_valid(iw_req_valid),
+    .iw_req_ready(iw_req_ready),
+    .iw_req_addr(iw_req_addr),
+    .iw_req_beats(iw_req_beats),
     .iw_data_valid(iw_data_valid),
     .iw_data_ready(iw_data_ready),
-    .iw_data      (iw_data),
-    .iw_ack       (iw_ack),
-    .intf_done    (intf_done),
-    .intf_idle    (intf_idle),
-    .blank_count  (blank_count),
-    .mode         (mode_reg),
-    .looks        (looks_reg),
-    .range        (range_reg),
-    .mask_base    (mask_base),
-    .stopped      (stopped_reg),
-    .take_word    (take_word),
-    .inq_in_ready (inq_in_ready),
-    .in_look      (in_look_reg),
-    .in_col       (in_col_reg),
-    .pass_done    (pass_done_reg),
-    .flags        ({flags_reg[3], flags_reg[2], flags_reg[1], flags_reg[0]})
+    .iw_data(iw_data),
+    .iw_ack(iw_ack),
+    .intf_done(intf_done),
+    .intf_idle(intf_idle),
+    .blank_count(blank_count),
+    .mode(mode_reg),
+    .looks(looks_reg),
+    .range(range_reg),
+    .mask_base(mask_base),
+    .stopped(stopped_reg),
+    .take_word(take_word),
+    .inq_in_ready(inq_in_ready),
+    .in_look(in_look_reg),
+    .in_col(in_col_reg),
+    .pass_done(pass_done_reg),
+    .flags({flags_reg[3], flags_reg[2], flags_reg[1], flags_reg[0]}),
+    .floors({
+      floor_reg[3],
+      floor_reg[2],
+      floor_reg[1],
+      floor_reg[0],
+      floor_step_reg[3],
+      floor_step_reg[2],
+      floor_step_reg[1],
+      floor_step_reg[0]
+    }),
+    .rmw_operands({rmw_first_reg, rmw_look_reg, rmw_clip_reg})
 );
+
+/* verilator lint_off DECLFILENAME */
+// Column tests: the sums load only with a column and looks beyond L keep
+// their Z, so the multipliers see no change between columns or beyond L
+module anm_intf_test_chk (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        col_valid,
+    input logic [                  `ANM_MAX_LOOKS-1:0] look_used,
+    input logic [(`ANM_MAX_LOOKS+2)*`ANM_IF_SUM_W-1:0] sums,
+    input logic [`ANM_MAX_LOOKS*(`ANM_IF_SUM_W+1)-1:0] z
+);
+
+  localparam int ZW = `ANM_IF_SUM_W + 1;
+
+  a_column_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !col_valid |=> $stable(sums))
+  else $error("intf: column test sums moved without a column");
+
+  for (genvar g = 0; g < `ANM_MAX_LOOKS; g++) begin : g_look_hold
+    a_look_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) !look_used[g] |=> $stable(z[g*ZW+:ZW]))
+    else $error("intf: column test Z of look %0d moved beyond the job's looks", g);
+  end
+
+endmodule
+
+bind anm_intf_test anm_intf_test_chk u_intf_test_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .col_valid(col_valid),
+    .look_used(look_used),
+    .sums     ({sum_reg[3], sum_reg[2], sum_reg[1], sum_reg[0], high_pair_reg, low_pair_reg}),
+    .z        ({z_reg[3], z_reg[2], z_reg[1], z_reg[0]})
+);
+/* verilator lint_on DECLFILENAME */
