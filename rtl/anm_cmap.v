@@ -218,7 +218,8 @@ module anm_cmap #(
 
   // CUTs of looks beyond L and of empty cycles are zero for the pooled sums.
   // A job that leaves the map alone holds the CUTs and blanks, and one
-  // without clutter tests holds the tests' own copies of the CUTs and words.
+  // without clutter tests keeps the tests' own copies of the CUTs and words
+  // at zero.
   wire cell_load = writes_reg;
   wire test_load = tests_reg;
 
@@ -234,9 +235,7 @@ module anm_cmap #(
     end
     cut_reg[2]   <= cut_reg[1];
     blank_reg[2] <= blank_reg[1];
-    if (test_load) begin
-      test_cut_reg <= cut_reg[1];
-    end
+    test_cut_reg <= test_load ? cut_reg[1] : {(LOOKS * CUT_W) {1'b0}};
   end
 
   // Prefetch and FIFOs

@@ -287,14 +287,13 @@ module anm_cmap_fetch #(
       end
 
       // The multipliers of the tests sit right behind this copy, so jobs
-      // without clutter tests hold it instead of the products
+      // without clutter tests keep it at zero. A load enable here cost the
+      // multipliers 300 ps in synthesis, while the zero only widens the select.
       always @(posedge clk) begin
-        if (test_load) begin
-          if (read_valid_reg && look_en[g]) begin
-            test_word_reg <= ram_rd_data[read_lane_reg*WORD_W+:WORD_W];
-          end else begin
-            test_word_reg <= {WORD_W{1'b0}};
-          end
+        if (test_load && read_valid_reg && look_en[g]) begin
+          test_word_reg <= ram_rd_data[read_lane_reg*WORD_W+:WORD_W];
+        end else begin
+          test_word_reg <= {WORD_W{1'b0}};
         end
       end
 

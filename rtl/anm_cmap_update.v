@@ -5,8 +5,8 @@
 // C' = C + floor((CUT*2^32 - C)/2^s) is done in 32-bit halves over three
 // stages, and a zero shift gives the Init value CUT*2^32 when C is zero.
 // A blanked cell keeps C, and the clutter tests ignore the blanking. The
-// tests take their own copies of the CUTs and words, which stay still in jobs
-// without clutter tests.
+// tests take their own copies of the CUTs and words, which stay at zero in
+// jobs without clutter tests.
 
 `include "anm_defs.vh"
 

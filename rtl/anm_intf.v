@@ -119,7 +119,7 @@ module anm_intf #(
   end
 
   // Nf*D of every look, one bit of D a cycle after the clear. Only Absolute
-  // jobs read it, and any other job leaves it as it was.
+  // jobs read it, so any other job stops at the clear.
   reg [DOPPLER_W-1:0] floor_bits_reg;
   reg [FLOOR_W-1:0] floor_step_reg[0:LOOKS-1];
   reg [FLOOR_W-1:0] floor_reg[0:LOOKS-1];
@@ -139,10 +139,8 @@ module anm_intf #(
   always @(posedge clk) begin
     for (l = 0; l < LOOKS; l = l + 1) begin
       if (job_clear) begin
-        if (floor_load) begin
-          floor_step_reg[l] <= {{(FLOOR_W - WORD_W) {1'b0}}, job_cfg[`ANM_JOB_IF_NF(l)+:WORD_W]};
-          floor_reg[l]      <= {FLOOR_W{1'b0}};
-        end
+        floor_step_reg[l] <= {{(FLOOR_W - WORD_W) {1'b0}}, job_cfg[`ANM_JOB_IF_NF(l)+:WORD_W]};
+        floor_reg[l]      <= {FLOOR_W{1'b0}};
       end else if (!floor_ready) begin
         floor_step_reg[l] <= {floor_step_reg[l][FLOOR_W-2:0], 1'b0};
         if (floor_bits_reg[0]) begin

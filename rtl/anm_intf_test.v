@@ -78,7 +78,8 @@ module anm_intf_test #(
     other[3] = (sum_reg[2] < low_pair_reg) ? sum_reg[2] : low_pair_reg;
   end
 
-  // Looks beyond L keep their Z, since other[] still moves with the used looks
+  // Looks beyond L take a zero Z, since other[] still moves with the used
+  // looks. A load enable here slowed the multipliers in synthesis.
   wire [LOOKS-1:0] z_load = look_used;
 
   always @(posedge clk) begin
@@ -86,6 +87,8 @@ module anm_intf_test #(
       cut_reg[l] <= sum_reg[l];
       if (z_load[l]) begin
         z_reg[l] <= cross_mode ? {1'b0, other[l]} : look_floor[l*Z_W+:Z_W];
+      end else begin
+        z_reg[l] <= {Z_W{1'b0}};
       end
     end
   end
