@@ -261,8 +261,8 @@ bind anm_intf anm_intf_chk #(
 );
 
 /* verilator lint_off DECLFILENAME */
-// Column tests: the sums load only with a column and looks beyond L keep
-// their Z, so the multipliers see no change between columns or beyond L
+// Column tests: the sums load only with a column and looks beyond L take a
+// zero Z, so the multipliers see no change between columns or beyond L
 module anm_intf_test_chk (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -280,7 +280,7 @@ module anm_intf_test_chk (
 
   for (genvar g = 0; g < `ANM_MAX_LOOKS; g++) begin : g_look_hold
     a_look_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) !look_used[g] |=> $stable(z[g*ZW+:ZW]))
+    assert property (@(posedge clk) disable iff (!rst_n) !look_used[g] |=> z[g*ZW+:ZW] == '0)
     else $error("intf: column test Z of look %0d moved beyond the job's looks", g);
   end
 
