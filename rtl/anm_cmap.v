@@ -217,7 +217,8 @@ module anm_cmap #(
   end
 
   // CUTs of looks beyond L and of empty cycles are zero for the pooled sums.
-  // A job that leaves the map alone holds the CUTs and blanks, and one
+  // A job that leaves the map alone holds the CUTs and blanks from the
+  // clear, which keeps unknowns out of the tests' copies, and one
   // without clutter tests keeps the tests' own copies of the CUTs and words
   // at zero.
   wire cell_load = writes_reg;
@@ -226,7 +227,10 @@ module anm_cmap #(
   always @(posedge clk) begin
     row_end_reg   <= {row_end_reg[TEST_STAGE-1:1], cell_row_end};
     chunk_end_reg <= {chunk_end_reg[TEST_STAGE-1:1], cell_chunk_end};
-    if (cell_load) begin
+    if (job_clear) begin
+      cut_reg[1]   <= {(LOOKS * CUT_W) {1'b0}};
+      blank_reg[1] <= {LOOKS{1'b0}};
+    end else if (cell_load) begin
       for (l = 0; l < LOOKS; l = l + 1) begin
         cut_reg[1][l*CUT_W+:CUT_W] <= (ws_valid && look_en_reg[l]) ?
             ws_look[l*`ANM_WS_LOOK_W+:CUT_W] : {CUT_W{1'b0}};

@@ -506,10 +506,11 @@ module anm_cmap_chk (
   // update's input, and one without clutter tests holds the tests' operands.
   // Each register loads on the edge after the setting it obeys, hence the
   // one-cycle implication. Looks beyond L load zero or hold, so a register
-  // held from an earlier job may drop to zero once.
+  // held from an earlier job, or unknown from the start, may drop to zero
+  // once.
   a_cell_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !writes |=> $stable({cell_cut, cell_blank}))
+      !writes && !job_clear |=> $stable({cell_cut, cell_blank}))
   else $error("cmap: cell operands moved in a job that does not write the map");
 
   a_test_hold :
@@ -527,11 +528,11 @@ module anm_cmap_chk (
     a_look_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         g >= looks && !job_clear |=>
-        ($stable(cut_of_look) || cut_of_look == '0) &&
-        ($stable(blank_of_look) || !blank_of_look) &&
-        ($stable(test_cut_of_look) || test_cut_of_look == '0) &&
-        ($stable(word_of_look) || word_of_look == '0) &&
-        ($stable(test_word_of_look) || test_word_of_look == '0))
+        (cut_of_look === $past(cut_of_look) || cut_of_look == '0) &&
+        (blank_of_look === $past(blank_of_look) || !blank_of_look) &&
+        (test_cut_of_look === $past(test_cut_of_look) || test_cut_of_look == '0) &&
+        (word_of_look === $past(word_of_look) || word_of_look == '0) &&
+        (test_word_of_look === $past(test_word_of_look) || test_word_of_look == '0))
     else $error("cmap: operands of look %0d moved beyond the job's looks", g);
   end
 
