@@ -118,19 +118,17 @@ module anm_intf #(
     end
   end
 
-  // Nf*D of every look, one bit of D a cycle after the clear. Only Absolute
-  // jobs read it, so any other job stops at the clear.
+  // Nf*D of every look, one bit of D a cycle after the clear, Absolute only
   reg [DOPPLER_W-1:0] floor_bits_reg;
   reg [FLOOR_W-1:0] floor_step_reg[0:LOOKS-1];
   reg [FLOOR_W-1:0] floor_reg[0:LOOKS-1];
   wire floor_ready = (floor_bits_reg == {DOPPLER_W{1'b0}});
-  wire floor_load = (job_cfg[`ANM_JOB_IF_MODE] == `ANM_IF_ABSOLUTE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       floor_bits_reg <= {DOPPLER_W{1'b0}};
     end else if (job_clear) begin
-      floor_bits_reg <= floor_load ? job_cfg[`ANM_JOB_DOPPLER] : {DOPPLER_W{1'b0}};
+      floor_bits_reg <= (job_cfg[`ANM_JOB_IF_MODE] == `ANM_IF_ABSOLUTE) ? job_cfg[`ANM_JOB_DOPPLER] : {DOPPLER_W{1'b0}};
     end else begin
       floor_bits_reg <= {1'b0, floor_bits_reg[DOPPLER_W-1:1]};
     end
