@@ -2,7 +2,12 @@
 
 `include "anm_angle_defs.vh"
 
-module anm_angle_regs_chk (
+module anm_angle_regs_chk #(
+    localparam int QUEUE_DEPTH = `ANG_QUEUE_DEPTH,
+    localparam int QPTR_W = $clog2(QUEUE_DEPTH),
+    localparam int QCOUNT_W = QPTR_W + 1,
+    localparam logic [QCOUNT_W-1:0] QUEUE_FULL = QCOUNT_W'(QUEUE_DEPTH)
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       psel,
@@ -17,8 +22,8 @@ module anm_angle_regs_chk (
     input logic                       irq,
     input logic [                2:0] irq_status,
     input logic [                2:0] irq_en,
-    input logic [                2:0] jobq_count,
-    input logic [                2:0] resq_count,
+    input logic [       QCOUNT_W-1:0] jobq_count,
+    input logic [       QCOUNT_W-1:0] resq_count,
     input logic                       head_valid,
     input logic                       job_start,
     input logic                       job_end,
@@ -50,7 +55,6 @@ module anm_angle_regs_chk (
     input logic [                3:0] reset_flags
 );
 
-  localparam logic [2:0] DEPTH = `ANG_QUEUE_DEPTH;
   localparam int IRQ_JOB_END = 0;
   localparam int IRQ_ERROR = 1;
   localparam int IRQ_TIMEOUT = 2;
@@ -192,11 +196,11 @@ module anm_angle_regs_chk (
 
   // Queues and job start
   a_jobq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) jobq_count <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_count <= QUEUE_FULL)
   else $error("job queue count above its depth");
 
   a_resq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) resq_count <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) resq_count <= QUEUE_FULL)
   else $error("result queue count above its depth");
 
   a_start_head_valid :
@@ -205,7 +209,7 @@ module anm_angle_regs_chk (
 
   a_head_valid_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid |-> jobq_count != 0 && !halted && resq_count < DEPTH && !running)
+      head_valid |-> jobq_count != 0 && !halted && resq_count < QUEUE_FULL && !running)
   else $error("head_valid outside its rule");
 
   a_end_running :
@@ -213,7 +217,7 @@ module anm_angle_regs_chk (
   else $error("job_end with no job running");
 
   a_result_room :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> resq_count < DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> resq_count < QUEUE_FULL)
   else $error("job ended into a full result queue");
 
   a_abort_empties :

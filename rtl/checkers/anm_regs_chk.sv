@@ -2,7 +2,12 @@
 
 `include "anm_defs.vh"
 
-module anm_regs_chk (
+module anm_regs_chk #(
+    localparam int QUEUE_DEPTH = `ANM_QUEUE_DEPTH,
+    localparam int QPTR_W = $clog2(QUEUE_DEPTH),
+    localparam int QCOUNT_W = QPTR_W + 1,
+    localparam logic [QCOUNT_W-1:0] QUEUE_FULL = QCOUNT_W'(QUEUE_DEPTH)
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       psel,
@@ -17,8 +22,8 @@ module anm_regs_chk (
     input logic                       irq,
     input logic [     `ANM_IRQ_W-1:0] irq_status,
     input logic [     `ANM_IRQ_W-1:0] irq_en,
-    input logic [                2:0] jobq_count,
-    input logic [                2:0] resq_count,
+    input logic [       QCOUNT_W-1:0] jobq_count,
+    input logic [       QCOUNT_W-1:0] resq_count,
     input logic                       job_start,
     input logic                       job_end,
     input logic                       abort_req,
@@ -39,6 +44,20 @@ module anm_regs_chk (
     input logic                       table_overflow,
     input logic                       result_tovf
 );
+
+  // The STATUS fields hold the counts
+  localparam logic [`ANM_APB_DATA_W-1:0] STATUS_ONES = '1;
+  localparam int STATUS_JOBQ_W = $bits(STATUS_ONES[`ANM_STATUS_JOBQ]);
+  localparam int STATUS_RESQ_W = $bits(STATUS_ONES[`ANM_STATUS_RESQ]);
+
+  initial begin
+    a_jobq_fits_status :
+    assert (QCOUNT_W <= STATUS_JOBQ_W)
+    else $error("job queue count of %0d bits does not fit STATUS.JOBQ", QCOUNT_W);
+    a_resq_fits_status :
+    assert (QCOUNT_W <= STATUS_RESQ_W)
+    else $error("result queue count of %0d bits does not fit STATUS.RESQ", QCOUNT_W);
+  end
 
   // APB
   a_pready_reset :
@@ -66,11 +85,11 @@ module anm_regs_chk (
 
   // Queues
   a_jobq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) jobq_count <= `ANM_QUEUE_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_count <= QUEUE_FULL)
   else $error("job queue count above its depth");
 
   a_resq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) resq_count <= `ANM_QUEUE_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) resq_count <= QUEUE_FULL)
   else $error("result queue count above its depth");
 
   a_start_nonempty :
@@ -78,7 +97,7 @@ module anm_regs_chk (
   else $error("job_start with an empty job queue");
 
   a_result_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> resq_count < `ANM_QUEUE_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> resq_count < QUEUE_FULL)
   else $error("job ended into a full result queue");
 
   a_abort_empties :

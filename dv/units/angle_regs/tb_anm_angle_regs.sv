@@ -10,7 +10,9 @@
 module tb_anm_angle_regs;
 
   localparam CLK_HALF = 5;
-  localparam int DEPTH = 4;
+  localparam int QUEUE_DEPTH = `ANG_QUEUE_DEPTH;
+  localparam int QPTR_W = $clog2(QUEUE_DEPTH);
+  localparam int QCOUNT_W = QPTR_W + 1;
   localparam int CHANNELS = 192;
   localparam int COEFS = 768;
 
@@ -18,6 +20,9 @@ module tb_anm_angle_regs;
   localparam logic [31:0] ID_VALUE = 32'h414E_4701;
   localparam logic [31:0] TABLE_ADDR_MASK = 32'h0000_33FF;
   localparam logic [31:0] ENTRY_MASK = 32'h800F_077F;
+  localparam int STATUS_JOBQ_LSB = 4;
+  localparam int STATUS_RESQ_LSB = 8;
+  localparam int STATUS_BANK_LSB = 12;
   localparam logic [31:0] IRQ_MASK = 32'h0000_0007;
   localparam logic [31:0] CTRL_PUSH = 32'h1;
   localparam logic [31:0] CTRL_ABORT = 32'h2;
@@ -258,7 +263,7 @@ module tb_anm_angle_regs;
   endfunction
 
   function automatic bit model_head_valid();
-    return m_jobq.size() != 0 && !m_halted && m_resq.size() < DEPTH && !m_running && !m_abort;
+    return m_jobq.size() != 0 && !m_halted && m_resq.size() < QUEUE_DEPTH && !m_running && !m_abort;
   endfunction
 
   function automatic logic [31:0] status_word();
@@ -267,10 +272,10 @@ module tb_anm_angle_regs;
     s[1] = m_halted;
     s[2] = ctl_checking;
     s[3] = ctl_unwinding;
-    s[6:4] = m_jobq.size();
-    s[10:8] = m_resq.size();
-    s[12] = bank_in_use(0);
-    s[13] = bank_in_use(1);
+    s[STATUS_JOBQ_LSB+:QCOUNT_W] = m_jobq.size();
+    s[STATUS_RESQ_LSB+:QCOUNT_W] = m_resq.size();
+    s[STATUS_BANK_LSB] = bank_in_use(0);
+    s[STATUS_BANK_LSB+1] = bank_in_use(1);
     return s;
   endfunction
 
@@ -335,7 +340,7 @@ module tb_anm_angle_regs;
           v.err |= !v.pop_ok;
         end
         if (d[0]) begin
-          v.push_ok = m_jobq.size() < DEPTH || d[1];
+          v.push_ok = m_jobq.size() < QUEUE_DEPTH || d[1];
           v.err |= !v.push_ok;
         end
       end
@@ -831,13 +836,13 @@ module tb_anm_angle_regs;
     wr(`ANG_REG_JOB_SCALE, 32'h0);
   endtask
 
-  // Four jobs, a full queue, the job words in order and the results
+  // A full queue of jobs, the job words in order and the results
   task automatic test_job_queue();
     logic [31:0] data;
     bit err;
     ev_t e;
     $display("job queue");
-    for (int j = 0; j < DEPTH; j++) begin
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
       wr(`ANG_REG_JOB_GRID, $urandom);
       wr(`ANG_REG_JOB_COMP, $urandom);
       wr(`ANG_REG_JOB_SCALE, $urandom);
@@ -855,7 +860,7 @@ module tb_anm_angle_regs;
       rd(`ANG_REG_STATUS);
     end
     wr_expect(`ANG_REG_CTRL, CTRL_PUSH, 1'b1, "PUSH to a full queue answers PSLVERR");
-    check(m_jobq.size() == DEPTH, "queue unchanged by a refused PUSH");
+    check(m_jobq.size() == QUEUE_DEPTH, "queue unchanged by a refused PUSH");
 
     // Staging writes leave queued jobs alone
     wr(`ANG_REG_JOB_TAG, 32'hFFFF);
@@ -867,16 +872,16 @@ module tb_anm_angle_regs;
     hook_event = e;
     hook_at = -1;
     access (1'b1, `ANG_REG_CTRL, CTRL_PUSH, 4'hF, data, err);
-    check(err && m_jobq.size() == DEPTH - 1, "PUSH in the cycle the head starts is refused");
+    check(err && m_jobq.size() == QUEUE_DEPTH - 1, "PUSH in the cycle the head starts is refused");
     rd(`ANG_REG_STATUS);
     end_job(`ANG_CODE_DONE, 13'd7, 7'h0);
-    for (int j = 1; j < DEPTH; j++) begin
+    for (int j = 1; j < QUEUE_DEPTH; j++) begin
       start_job();
       rd(`ANG_REG_STATUS);
       end_job(j == 2 ? `ANG_CODE_ABORTED : `ANG_CODE_DONE, 13'(j * 100), 7'h0);
     end
-    check(m_resq.size() == DEPTH && !head_valid, "four results held");
-    for (int j = 0; j < DEPTH; j++) begin
+    check(m_resq.size() == QUEUE_DEPTH && !head_valid, "a full result queue held");
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
       rd(`ANG_REG_RES_TAG);
       check(rdata_unused[15:0] == 16'h1000 + j, "results in job order");
       rd(`ANG_REG_RES_STATUS);
@@ -908,7 +913,7 @@ module tb_anm_angle_regs;
     rd_expect(`ANG_REG_STATUS, 32'h0, "STATUS after ABORT");
 
     // ABORT and PUSH in one write, also with a full queue
-    for (int j = 0; j < DEPTH; j++) push_job(16'h2010 + j, 1'b0);
+    for (int j = 0; j < QUEUE_DEPTH; j++) push_job(16'h2010 + j, 1'b0);
     stage_job(16'h2020, 1'b1);
     wr_expect(`ANG_REG_CTRL, CTRL_ABORT | CTRL_PUSH, 1'b0, "ABORT and PUSH on a full queue");
     check(m_jobq.size() == 1, "queue holds the new job alone");
@@ -916,7 +921,7 @@ module tb_anm_angle_regs;
     start_job();
 
     // PUSH and POP refused together, ABORT of the running job
-    for (int j = 0; j < DEPTH; j++) push_job(16'h2030 + j, 1'b0);
+    for (int j = 0; j < QUEUE_DEPTH; j++) push_job(16'h2030 + j, 1'b0);
     wr_expect(`ANG_REG_CTRL, CTRL_PUSH | CTRL_POP, 1'b1, "PUSH full and POP empty");
     wr_expect(`ANG_REG_CTRL, CTRL_ABORT | CTRL_RESUME | CTRL_POP, 1'b1,
               "ABORT with a refused POP still aborts");
@@ -930,7 +935,7 @@ module tb_anm_angle_regs;
     check(m_jobq.size() == 1, "PUSH took effect beside a refused POP");
     start_job();
     end_job(`ANG_CODE_DONE, 13'd1, 7'h0);
-    for (int j = 0; j < DEPTH; j++) push_job(16'h2050 + j, 1'b0);
+    for (int j = 0; j < QUEUE_DEPTH; j++) push_job(16'h2050 + j, 1'b0);
     wr_expect(`ANG_REG_CTRL, CTRL_POP | CTRL_PUSH, 1'b1, "POP with a PUSH to a full queue");
     check(m_resq.size() == 0, "POP took effect beside a refused PUSH");
 
@@ -963,7 +968,7 @@ module tb_anm_angle_regs;
     hook_event = e;
     hook_at = -1;
     access (1'b0, `ANG_REG_STATUS, 32'h0, 4'h0, data, err);
-    check(data[6:4] == 3'd1 && !data[0], "STATUS read in the start cycle");
+    check(data[STATUS_JOBQ_LSB+:QCOUNT_W] == 1 && !data[0], "STATUS read in the start cycle");
     wr(`ANG_REG_CTRL, CTRL_POP);
     wr(`ANG_REG_IRQ_STATUS, 32'h7);
     e = NO_EV;
@@ -1007,20 +1012,20 @@ module tb_anm_angle_regs;
       wr(`ANG_REG_CTRL, CTRL_POP);
     end
 
-    // At four results the head waits for a POP
-    for (int j = 0; j < DEPTH; j++) begin
+    // With the result queue full the head waits for a POP
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
       push_job(16'h3200 + j, 1'b0);
       start_job();
       end_job(`ANG_CODE_DONE, 13'(j), 7'h0);
     end
     push_job(16'h3300, 1'b1);
     idle(3);
-    check(!head_valid, "no start with four results");
+    check(!head_valid, "no start with a full result queue");
     wr(`ANG_REG_CTRL, CTRL_POP);
     check(head_valid, "start after a POP");
     start_job();
     end_job(`ANG_CODE_DONE, 13'd1, 7'h0);
-    for (int j = 0; j < DEPTH; j++) wr(`ANG_REG_CTRL, CTRL_POP);
+    for (int j = 0; j < QUEUE_DEPTH; j++) wr(`ANG_REG_CTRL, CTRL_POP);
     wr(`ANG_REG_IRQ_STATUS, 32'h7);
   endtask
 
@@ -1403,10 +1408,11 @@ module tb_anm_angle_regs;
     $display("reset in mid-traffic and the first cycle after reset");
     wr(`ANG_REG_IRQ_EN, 32'h7);
     wr(`ANG_REG_WATCHDOG, 32'h1234);
+    // The third push waits for the first start, so a two-entry queue takes it
     push_job(16'h7000, 1'b1);
     push_job(16'h7001, 1'b0);
-    push_job(16'h7002, 1'b1);
     start_job();
+    push_job(16'h7002, 1'b1);
     end_job(`ANG_CODE_CONFIG, 13'd0, 7'h3);
     wr(`ANG_REG_CTRL, CTRL_RESUME);
     start_job();
@@ -1491,6 +1497,10 @@ module tb_anm_angle_regs;
     model_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // The counts must fit their STATUS fields
+    check(STATUS_JOBQ_LSB + QCOUNT_W <= STATUS_RESQ_LSB, "job queue count fits STATUS");
+    check(STATUS_RESQ_LSB + QCOUNT_W <= STATUS_BANK_LSB, "result queue count fits STATUS");
 
     test_registers();
     test_strobes();

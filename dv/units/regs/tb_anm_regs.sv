@@ -11,6 +11,14 @@ module tb_anm_regs;
 
   localparam CLK_HALF = 5;
 
+  // Queue depth and count width as the register file derives them
+  localparam int QUEUE_DEPTH = `ANM_QUEUE_DEPTH;
+  localparam int QPTR_W = $clog2(QUEUE_DEPTH);
+  localparam int QCOUNT_W = QPTR_W + 1;
+  localparam logic [31:0] STATUS_ONES = '1;
+  localparam int STATUS_JOBQ_W = $bits(STATUS_ONES[`ANM_STATUS_JOBQ]);
+  localparam int STATUS_RESQ_W = $bits(STATUS_ONES[`ANM_STATUS_RESQ]);
+
   // Version 5 of the block, the first with stagger mode
   localparam logic [31:0] ID_VALUE = 32'h414E_4D05;
 
@@ -510,8 +518,8 @@ module tb_anm_regs;
     return ctrl;
   endfunction
 
-  function automatic logic [31:0] status_word(input logic [2:0] jobq, input logic [2:0] resq,
-                                              input bit halted);
+  function automatic logic [31:0] status_word(input logic [QCOUNT_W-1:0] jobq,
+                                              input logic [QCOUNT_W-1:0] resq, input bit halted);
     logic [31:0] s = '0;
     s[`ANM_STATUS_JOBQ]   = jobq;
     s[`ANM_STATUS_RESQ]   = resq;
@@ -728,8 +736,8 @@ module tb_anm_regs;
     logic [`ANM_JOB_W-1:0] pushed[$];
     $display("job queue");
 
-    // Four jobs with every field random, in order
-    for (int n = 0; n < `ANM_QUEUE_DEPTH; n++) begin
+    // A full queue of jobs with every field random, in order
+    for (int n = 0; n < QUEUE_DEPTH; n++) begin
       stage_random_job(16'hA000 + 16'(n));
       pushed.push_back(expected_job());
       push_job();
@@ -742,24 +750,24 @@ module tb_anm_regs;
       expect_reg(staging[i].addr, staged[staging[i].addr] & staging[i].mask);
     end
 
-    // A fifth push is refused and changes nothing
+    // One more push is refused and changes nothing
     stage_tag(16'hBEEF);
     write_error(`ANM_REG_CTRL, ctrl_bits(1, 0, 0, 0), 4'hF);
-    expect_field(`ANM_REG_STATUS, status_word(4, 0, 0), mask_of(10, 4));
+    expect_field(`ANM_REG_STATUS, status_word(QUEUE_DEPTH, 0, 0), mask_of(10, 4));
 
     // Jobs leave in push order with every field in place
-    for (int n = 0; n < `ANM_QUEUE_DEPTH; n++) begin
+    for (int n = 0; n < QUEUE_DEPTH; n++) begin
       pulse_start();
       check(job_cfg === pushed[n], $sformatf("job_cfg of job %0d", n));
       check_eq(job_cfg[`ANM_JOB_TAG], 16'hA000 + 16'(n), $sformatf("tag of job %0d", n));
-      expect_field(`ANM_REG_STATUS, status_word(3 - n, n, 0), mask_of(10, 4));
+      expect_field(`ANM_REG_STATUS, status_word(QUEUE_DEPTH - 1 - n, n, 0), mask_of(10, 4));
       pulse_end(`ANM_RES_DONE, '0, 13'(n + 1), 1'b0, 20'(n));
-      // the fourth result fills the queue, so job_pending stays low even after a push
+      // the last result fills the queue, so job_pending stays low even after a push
     end
     check(job_pending === 1'b0, "job_pending with an empty job queue");
 
     // Drain the results
-    for (int n = 0; n < `ANM_QUEUE_DEPTH; n++) begin
+    for (int n = 0; n < QUEUE_DEPTH; n++) begin
       expect_reg(`ANM_REG_RESULT_TAG, 32'hA000 + n);
       write_reg(`ANM_REG_CTRL, ctrl_bits(0, 0, 0, 1));
     end
@@ -768,24 +776,24 @@ module tb_anm_regs;
   endtask
 
   task automatic test_result_queue();
-    logic [`ANM_RES_W-1:0] codes[4];
+    logic [`ANM_RES_W-1:0] codes[QUEUE_DEPTH];
     $display("result queue and job_pending");
-    codes = '{`ANM_RES_DONE, `ANM_RES_ABORTED, `ANM_RES_DONE, `ANM_RES_ABORTED};
+    foreach (codes[n]) codes[n] = n[0] ? `ANM_RES_ABORTED : `ANM_RES_DONE;
 
-    // Four results with distinct fields; the tag comes from the job that ran
-    for (int n = 0; n < 4; n++) begin
+    // A full queue of results with distinct fields; the tag comes from the job that ran
+    for (int n = 0; n < QUEUE_DEPTH; n++) begin
       stage_tag(16'h7100 + 16'(n));
       push_job();
       pulse_start();
       pulse_end(codes[n], '0, 13'h1000 + 13'(n), n[0], 20'hF0000 + 20'(n));
     end
-    expect_field(`ANM_REG_STATUS, status_word(0, 4, 0), mask_of(10, 4));
+    expect_field(`ANM_REG_STATUS, status_word(0, QUEUE_DEPTH, 0), mask_of(10, 4));
 
     // A full result queue holds back the next job
     stage_tag(16'h7200);
     push_job();
-    check(job_pending === 1'b0, "job_pending low with four results held");
-    for (int n = 0; n < 4; n++) begin
+    check(job_pending === 1'b0, "job_pending low with a full result queue");
+    for (int n = 0; n < QUEUE_DEPTH; n++) begin
       expect_reg(`ANM_REG_RESULT_TAG, 32'h7100 + n);
       expect_reg(`ANM_REG_RESULT_STATUS, result_status_word(codes[n], n[0]));
       expect_reg(`ANM_REG_RESULT_RECORDS, 32'h1000 + n);
@@ -1267,11 +1275,11 @@ module tb_anm_regs;
   task automatic test_abort();
     int pulses;
     $display("abort");
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < QUEUE_DEPTH - 1; n++) begin
       stage_tag(16'h0A00 + 16'(n));
       push_job();
     end
-    expect_field(`ANM_REG_STATUS, status_word(3, 0, 0), mask_of(10, 4));
+    expect_field(`ANM_REG_STATUS, status_word(QUEUE_DEPTH - 1, 0, 0), mask_of(10, 4));
     fork
       write_reg(`ANM_REG_CTRL, ctrl_bits(0, 1, 0, 0));
       begin
@@ -1288,7 +1296,7 @@ module tb_anm_regs;
     check(job_pending === 1'b0, "job_pending after abort");
 
     // Abort acts before push in one write, even with a full queue
-    for (int n = 0; n < 4; n++) begin
+    for (int n = 0; n < QUEUE_DEPTH; n++) begin
       stage_tag(16'h0B00 + 16'(n));
       push_job();
     end
@@ -1493,6 +1501,10 @@ module tb_anm_regs;
     foreach (staging[i]) staged[staging[i].addr] = 32'h0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // The counts must fit their STATUS fields
+    check(QCOUNT_W <= STATUS_JOBQ_W, "job queue count fits STATUS");
+    check(QCOUNT_W <= STATUS_RESQ_W, "result queue count fits STATUS");
 
     test_reset_values();
     test_read_write();
