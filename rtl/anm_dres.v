@@ -143,19 +143,27 @@ module anm_dres #(
   reg [LIMIT_W-1:0] accept_limit_reg;
   reg [`ANM_RHO_W-1:0] rho_reg[0:LOOKS-1];
 
+  // Looks from the job's look count up are not resolved, so their products
+  // and predictions are held for the whole job
+  reg [LOOKS-1:0] look_on_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       smode_reg <= 1'b0;
       looks_reg <= {`ANM_NLOOK_W{1'b0}};
       range_reg <= {`ANM_RANGE_W{1'b0}};
       folds_reg <= {`ANM_FOLDS_W{1'b0}};
-      cap_reg   <= {`ANM_RECCNT_W{1'b0}};
+      cap_reg <= {`ANM_RECCNT_W{1'b0}};
+      look_on_reg <= {LOOKS{1'b0}};
     end else if (job_clear) begin
       smode_reg <= job_cfg[`ANM_JOB_ST_MODE];
       looks_reg <= job_cfg[`ANM_JOB_LOOKS];
       range_reg <= job_cfg[`ANM_JOB_RANGE];
       folds_reg <= job_cfg[`ANM_JOB_ST_FOLDS];
       cap_reg   <= job_cfg[`ANM_JOB_CAP];
+      for (l = 0; l < LOOKS; l = l + 1) begin
+        look_on_reg[l] <= (l + 1 < job_cfg[`ANM_JOB_LOOKS]);
+      end
     end
   end
 
@@ -420,7 +428,12 @@ module anm_dres #(
       s3_col_reg   <= s2_col_reg;
       s3_third_reg <= third_product[THIRD_SHIFT+:BANK_ADDR_W];
       s3_part_reg  <= s2_part_reg;
-      for (l = 0; l < LOOKS; l = l + 1) begin
+    end
+  end
+
+  always @(posedge clk) begin
+    for (l = 0; l < LOOKS; l = l + 1) begin
+      if (s2_valid_reg && look_on_reg[l]) begin
         s3_prod_reg[l] <= s2_row_reg * rho_reg[l];
       end
     end
@@ -604,6 +617,7 @@ module anm_dres #(
       .doppler       (doppler_reg),
       .accept_limit  (accept_limit_reg),
       .last_hyp      (last_hyp),
+      .look_on       (look_on_reg),
       .k_table       (k_table),
       .start         (start),
       .start_base    (fetch_base_reg),

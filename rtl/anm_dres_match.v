@@ -21,6 +21,7 @@ module anm_dres_match #(
     input wire [                                              $clog2(MAX_DOPPLER):0] doppler,
     input wire [                                                  `ANM_TAU_W+11-1:0] accept_limit,
     input wire [                                                  `ANM_ST_HYP_W-1:0] last_hyp,
+    input wire [                                                  `ANM_ST_LOOKS-1:0] look_on,
     input wire [`ANM_ST_LOOKS*`ANM_ST_HYPS*($clog2(MAX_DOPPLER)+`ANM_ST_FRAC_W)-1:0] k_table,
 
     // Entry start, then its candidates in the next cycle
@@ -170,7 +171,9 @@ module anm_dres_match #(
   reg [POS_W-1:0] predict_reg[0:LOOKS-1];
   always @(posedge clk) begin
     for (l = 0; l < LOOKS; l = l + 1) begin
-      predict_reg[l] <= predict[l];
+      if (look_on[l]) begin
+        predict_reg[l] <= predict[l];
+      end
     end
   end
 

@@ -357,6 +357,8 @@ module anm_gather (
     if (start) begin
       row_reg <= start_row;
       col_reg <= start_col;
+    end
+    if (start && stagger_reg) begin
       matched_reg <= start_matched;
       match_d_reg <= start_match_d;
       match_step_reg <= start_match_step;

@@ -3,7 +3,11 @@
 `include "anm_defs.vh"
 
 module anm_dres_chk #(
-    parameter MAX_CAP = `ANM_MAX_CAP
+    parameter MAX_CAP = `ANM_MAX_CAP,
+    parameter MAX_DOPPLER = `ANM_MAX_DOPPLER,
+    localparam int LOOKS = `ANM_ST_LOOKS,
+    localparam int PROD_W = $clog2(MAX_DOPPLER) + `ANM_RHO_W,
+    localparam int POS_W = $clog2(MAX_DOPPLER) + `ANM_ST_FRAC_W
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -45,7 +49,10 @@ module anm_dres_chk #(
     input logic [(`ANM_MAX_LOOKS-1)*`ANM_STEP_W-1:0] dr_match_step,
     input logic                                      list_overflow,
     input logic                                      table_overflow,
-    input logic                                      idle
+    input logic                                      idle,
+    input logic [                         LOOKS-1:0] look_on,
+    input logic [                        PROD_W-1:0] look_prod       [LOOKS],
+    input logic [                         POS_W-1:0] look_predict    [LOOKS]
 );
 
   localparam int CHECK_CYCLES = `ANM_ST_CHECK_CYCLES;
@@ -206,6 +213,20 @@ module anm_dres_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pass_on_reg && !dr_frame_end |-> !idle)
   else $error("resolve unit idle before its frame end");
 
+  // Looks the job does not resolve keep their products and predictions
+  for (genvar l = 0; l < LOOKS; l++) begin : g_look_held
+    wire [PROD_W-1:0] prod = look_prod[l];
+    wire [ POS_W-1:0] predict = look_predict[l];
+
+    a_unused_prod_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !look_on[l] |=> $stable(prod))
+    else $error("dres: product of look %0d changed in a job without it", l + 1);
+
+    a_unused_predict_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !look_on[l] |=> $stable(predict))
+    else $error("dres: prediction of look %0d changed in a job without it", l + 1);
+  end
+
   // Covers
   logic [`ANM_MAX_LOOKS-2:0] step_low;
   logic [`ANM_MAX_LOOKS-2:0] step_high;
@@ -244,7 +265,8 @@ module anm_dres_chk #(
 endmodule
 
 bind anm_dres anm_dres_chk #(
-    .MAX_CAP(MAX_CAP)
+    .MAX_CAP    (MAX_CAP),
+    .MAX_DOPPLER(MAX_DOPPLER)
 ) u_anm_dres_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -286,5 +308,8 @@ bind anm_dres anm_dres_chk #(
     .dr_match_step   (dr_match_step),
     .list_overflow   (list_overflow),
     .table_overflow  (table_overflow),
-    .idle            (idle)
+    .idle            (idle),
+    .look_on         (look_on_reg),
+    .look_prod       (s3_prod_reg),
+    .look_predict    (u_match.predict_reg)
 );

@@ -43,7 +43,10 @@ module anm_gather_chk (
     input logic [                    `ANM_RECCNT_W-1:0] kept_count,
     input logic [                    `ANM_RECCNT_W-1:0] cap,
     input logic [                    `ANM_RECCNT_W-1:0] record_count,
-    input logic                                         overflow
+    input logic                                         overflow,
+    input logic [                   `ANM_MAX_LOOKS-2:0] iss_matched,
+    input logic [(`ANM_MAX_LOOKS-1)*`ANM_MATCH_D_W-1:0] iss_match_d,
+    input logic [   (`ANM_MAX_LOOKS-1)*`ANM_STEP_W-1:0] iss_match_step
 );
 
   // Requests are withdrawn when unwinding starts, and the reader stops
@@ -210,6 +213,13 @@ module anm_gather_chk (
           record[`ANM_REC_STATE] == '0)
   else $error("gather stagger fields set outside stagger mode");
 
+  // The matched cells of the issuer stay put outside stagger jobs
+  a_match_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !stagger |=> $stable(
+      {iss_matched, iss_match_d, iss_match_step}
+  ))
+  else $error("gather: matched cell fields changed outside stagger mode");
+
   c_record_stagger :
   cover property (@(posedge clk) disable iff (!rst_n) take_record && stagger && head.matched != '0);
 
@@ -243,45 +253,48 @@ module anm_gather_chk (
 endmodule
 
 bind anm_gather anm_gather_chk u_anm_gather_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_clear    (job_clear),
-    .unwind       (unwind),
-    .pk_valid     (pk_valid),
-    .pk_row       (pk_row),
-    .pk_col       (pk_col),
-    .pk_blank     (pk_blank),
-    .pk_state     (pk_state),
-    .pk_fold      (pk_fold),
-    .pk_nacc      (pk_nacc),
-    .pk_matched   (pk_matched),
-    .pk_match_d   (pk_match_d),
-    .pk_match_step(pk_match_step),
-    .stagger      (stagger_reg),
-    .looks        (looks_reg),
-    .take_record  (take_record),
-    .record       (record),
-    .rd_cmd_valid (rd_cmd_valid),
-    .rd_cmd_ready (rd_cmd_ready),
-    .rd_cmd_addr  (rd_cmd_addr),
-    .rd_cmd_beats (rd_cmd_beats),
-    .snap_valid   (snap_valid),
-    .snap_ready   (snap_ready),
-    .snap_data    (snap_data),
-    .snap_last    (snap_last),
-    .wr_req_valid (wr_req_valid),
-    .wr_req_ready (wr_req_ready),
-    .wr_req_addr  (wr_req_addr),
-    .wr_req_beats (wr_req_beats),
-    .wr_data_valid(wr_data_valid),
-    .wr_data_ready(wr_data_ready),
-    .wr_data      (wr_data),
-    .detq_in_valid(detq_in_valid),
-    .detq_in_ready(detq_in_ready),
-    .take_beat    (take_beat),
-    .last_beat    (dm_beat_reg == LAST_BEAT),
-    .kept_count   (kept_count_reg),
-    .cap          (cap_reg),
-    .record_count (record_count),
-    .overflow     (overflow)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_clear     (job_clear),
+    .unwind        (unwind),
+    .pk_valid      (pk_valid),
+    .pk_row        (pk_row),
+    .pk_col        (pk_col),
+    .pk_blank      (pk_blank),
+    .pk_state      (pk_state),
+    .pk_fold       (pk_fold),
+    .pk_nacc       (pk_nacc),
+    .pk_matched    (pk_matched),
+    .pk_match_d    (pk_match_d),
+    .pk_match_step (pk_match_step),
+    .stagger       (stagger_reg),
+    .looks         (looks_reg),
+    .take_record   (take_record),
+    .record        (record),
+    .rd_cmd_valid  (rd_cmd_valid),
+    .rd_cmd_ready  (rd_cmd_ready),
+    .rd_cmd_addr   (rd_cmd_addr),
+    .rd_cmd_beats  (rd_cmd_beats),
+    .snap_valid    (snap_valid),
+    .snap_ready    (snap_ready),
+    .snap_data     (snap_data),
+    .snap_last     (snap_last),
+    .wr_req_valid  (wr_req_valid),
+    .wr_req_ready  (wr_req_ready),
+    .wr_req_addr   (wr_req_addr),
+    .wr_req_beats  (wr_req_beats),
+    .wr_data_valid (wr_data_valid),
+    .wr_data_ready (wr_data_ready),
+    .wr_data       (wr_data),
+    .detq_in_valid (detq_in_valid),
+    .detq_in_ready (detq_in_ready),
+    .take_beat     (take_beat),
+    .last_beat     (dm_beat_reg == LAST_BEAT),
+    .kept_count    (kept_count_reg),
+    .cap           (cap_reg),
+    .record_count  (record_count),
+    .overflow      (overflow),
+    .iss_matched   (matched_reg),
+    .iss_match_d   (match_d_reg),
+    .iss_match_step(match_step_reg)
 );
