@@ -8,6 +8,13 @@
 // look's window as a cell outside the map would, and a running count of the
 // blanked arm cells gives each look its own n. The bundle waits at the output,
 // where it is narrow, to meet the winsum bundle at the fixed cell latency.
+//
+// Only the OS, CMLD, OS2D and CMLD2D estimators read the bundle, and only the
+// looks below the job's look count L. The first registers of each look take
+// the scan inputs only in such jobs, so the windows, the select and the stage
+// registers behind them hold in every other job and in the looks at and above
+// L. The Doppler side, the column registers, arm rotation, sorting network and
+// the split's Doppler tests, runs only in 2D jobs that have Doppler words.
 
 `include "anm_defs.vh"
 
@@ -18,7 +25,7 @@ module anm_os #(
     input  wire                                     clk,
     input  wire                                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the window, range and estimator fields are used here
+    // Only the window, range, estimator and look count fields are used here
     input  wire [                   `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                     job_clear,
@@ -43,7 +50,6 @@ module anm_os #(
 
   localparam LOOKS = `ANM_MAX_LOOKS;
   localparam WORD_W = `ANM_POWER_W;
-  localparam BUS_W = `ANM_LOOK_BUS_W;
   localparam COL_W = `ANM_COL_W;
   localparam CNT_W = `ANM_KP_W;
   localparam SUM_W = `ANM_CMLD_W;
@@ -63,42 +69,52 @@ module anm_os #(
   localparam TAG_W = 7;
 
   // Stage plan: the window steps from stage 2 and the select starts in
-  // stage 4, where n and k' are ready. The sorting network takes two layers
-  // a stage, so the Doppler words are sorted in the six cycles up to the
+  // stage 4, where n and k' are ready. The column of a step is registered in
+  // stage 1 and its arms rotated into stage 2, and the sorting network takes
+  // its ten layers two a stage in the five cycles after that, up to the
   // select's stage 2. The select takes seven stages and the bundle waits
   // OUT_DELAY more, where it is narrow.
-  localparam SORT_STAGES = 6;
+  localparam SORT_STAGES = 5;
   localparam OUT_DELAY = `ANM_CELL_LATENCY - 11;
 
-  // Lead bundle: first, lead valid, column, data
-  localparam LEAD_W = 2 + COL_W + BUS_W;
+  // Lead bundle of one look: first, lead valid, column, data
+  localparam LEAD_W = 2 + COL_W + WORD_W;
 
   genvar look;
   genvar word;
+  integer item;
 
   // Job settings
-  reg  [       TAG_W-1:0] span_reg;
-  reg  [       TAG_W-1:0] train_end_reg;
-  reg  [       TAG_W-1:0] guard_end_reg;
-  reg  [       COL_W-1:0] cut_start_reg;
-  reg  [       COL_W-1:0] lead_start_reg;
-  reg  [       COL_W-1:0] lag_end_reg;
-  reg  [       CNT_W-1:0] arm_max_reg;
-  reg  [         T_W-1:0] doppler_count_reg;
-  reg  [       AGE_W-1:0] lead_out_age_reg;
-  reg  [       AGE_W-1:0] lag_in_age_reg;
-  reg  [       AGE_W-1:0] lag_out_age_reg;
+  reg [TAG_W-1:0] span_reg;
+  reg [TAG_W-1:0] train_end_reg;
+  reg [TAG_W-1:0] guard_end_reg;
+  reg [COL_W-1:0] cut_start_reg;
+  reg [COL_W-1:0] lead_start_reg;
+  reg [COL_W-1:0] lag_end_reg;
+  reg [CNT_W-1:0] arm_max_reg;
+  reg [T_W-1:0] doppler_count_reg;
+  reg [AGE_W-1:0] lead_out_age_reg;
+  reg [AGE_W-1:0] lag_in_age_reg;
+  reg [AGE_W-1:0] lag_out_age_reg;
 
-  wire [             5:0] job_tr = job_cfg[`ANM_JOB_TR];
-  wire [             2:0] job_gr = job_cfg[`ANM_JOB_GR];
+  // Paths the job reads: the range side of a look in the ranked estimators
+  // below L, its Doppler side in the 2D ones with Doppler words
+  reg rank_reg;
+  reg [LOOKS-1:0] look_rank_reg;
+  reg [LOOKS-1:0] look_doppler_reg;
+
+  wire [5:0] job_tr = job_cfg[`ANM_JOB_TR];
+  wire [2:0] job_gr = job_cfg[`ANM_JOB_GR];
   wire [`ANM_RANGE_W-1:0] job_range = job_cfg[`ANM_JOB_RANGE];
-  wire [       TAG_W-1:0] job_tr_tag = {1'b0, job_tr};
-  wire [       TAG_W-1:0] job_gr_tag = {4'd0, job_gr};
-  wire [       COL_W-1:0] job_tr_col = {5'd0, job_tr};
-  wire [       COL_W-1:0] job_gr_col = {8'd0, job_gr};
-  wire [  `ANM_EST_W-1:0] job_est = job_cfg[`ANM_JOB_EST];
-  wire [             3:0] job_td = job_cfg[`ANM_JOB_TD];
-  wire                    job_two_d = (job_est == `ANM_EST_OS2D) || (job_est == `ANM_EST_CMLD2D);
+  wire [TAG_W-1:0] job_tr_tag = {1'b0, job_tr};
+  wire [TAG_W-1:0] job_gr_tag = {4'd0, job_gr};
+  wire [COL_W-1:0] job_tr_col = {5'd0, job_tr};
+  wire [COL_W-1:0] job_gr_col = {8'd0, job_gr};
+  wire [`ANM_EST_W-1:0] job_est = job_cfg[`ANM_JOB_EST];
+  wire [3:0] job_td = job_cfg[`ANM_JOB_TD];
+  wire job_two_d = (job_est == `ANM_EST_OS2D) || (job_est == `ANM_EST_CMLD2D);
+  wire job_rank = job_two_d || (job_est == `ANM_EST_OS) || (job_est == `ANM_EST_CMLD);
+  wire [`ANM_NLOOK_W-1:0] job_looks = job_cfg[`ANM_JOB_LOOKS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -113,6 +129,9 @@ module anm_os #(
       lead_out_age_reg  <= {AGE_W{1'b0}};
       lag_in_age_reg    <= {AGE_W{1'b0}};
       lag_out_age_reg   <= {AGE_W{1'b0}};
+      rank_reg          <= 1'b0;
+      look_rank_reg     <= {LOOKS{1'b0}};
+      look_doppler_reg  <= {LOOKS{1'b0}};
     end else if (job_clear) begin
       span_reg          <= (job_tr_tag << 1) + (job_gr_tag << 1) + 7'd1;
       train_end_reg     <= job_tr_tag;
@@ -125,6 +144,12 @@ module anm_os #(
       lead_out_age_reg  <= job_tr_tag - 7'd1;
       lag_in_age_reg    <= job_tr_tag + (job_gr_tag << 1);
       lag_out_age_reg   <= (job_tr_tag << 1) + (job_gr_tag << 1);
+      rank_reg          <= job_rank;
+      for (item = 0; item < LOOKS; item = item + 1) begin
+        look_rank_reg[item] <= job_rank && ({{(32 - `ANM_NLOOK_W) {1'b0}}, job_looks} > item);
+        look_doppler_reg[item] <= job_two_d && (job_td != 4'd0) &&
+            ({{(32 - `ANM_NLOOK_W) {1'b0}}, job_looks} > item);
+      end
     end
   end
 
@@ -142,15 +167,24 @@ module anm_os #(
     end
   end
 
-  // Stage 1: scan inputs
+  // Stage 1: scan inputs. Each look keeps its own copy of the step, taken
+  // only when the job ranks that look, and the stages that all looks share
+  // read look 0's, which every ranked job has. The window takes the word of
+  // a lead cell outside the map or blanked as zero, so the word is only
+  // taken for the others.
   reg              s1_valid_reg;
-  reg [LEAD_W-1:0] s1_lead_reg;
+  reg [LEAD_W-1:0] s1_lead_reg  [0:LOOKS-1];
   reg [ LOOKS-1:0] s1_blank_reg;
 
   always @(posedge clk) begin
-    if (sc_valid) begin
-      s1_lead_reg  <= {sc_first, sc_lead_valid, sc_lead_col, sc_lead_data};
-      s1_blank_reg <= sc_lead_valid ? sc_lead_blank : {LOOKS{1'b0}};
+    for (item = 0; item < LOOKS; item = item + 1) begin
+      if (sc_valid && look_rank_reg[item]) begin
+        s1_lead_reg[item][LEAD_W-1:WORD_W] <= {sc_first, sc_lead_valid, sc_lead_col};
+        s1_blank_reg[item] <= sc_lead_valid & sc_lead_blank[item];
+        if (sc_lead_valid && !sc_lead_blank[item]) begin
+          s1_lead_reg[item][WORD_W-1:0] <= sc_lead_data[item*WORD_W+:WORD_W];
+        end
+      end
     end
   end
 
@@ -161,13 +195,11 @@ module anm_os #(
   // cells leaving both arms, read at ages fixed for the job.
   localparam HISTORY = 2 * MAX_TR + 2 * MAX_GR + 1;
 
-  wire                      s1_first = s1_lead_reg[LEAD_W-1];
-  reg     [    HISTORY-1:0] blank_history_reg                [0:LOOKS-1];
+  reg     [    HISTORY-1:0] blank_history_reg[0:LOOKS-1];
   reg     [LOOKS*CNT_W-1:0] blank_count;
   reg     [      LOOKS-1:0] blank_lead_out;
   reg     [      LOOKS-1:0] blank_lag_in;
   reg     [      LOOKS-1:0] blank_lag_out;
-  integer                   item;
   integer                   age;
 
   always @* begin
@@ -190,11 +222,13 @@ module anm_os #(
   end
 
   always @(posedge clk) begin
-    if (s1_valid_reg) begin
-      for (item = 0; item < LOOKS; item = item + 1) begin
-        blank_history_reg[item] <= s1_first ? {{(HISTORY - 1) {1'b0}}, s1_blank_reg[item]} :
+    for (item = 0; item < LOOKS; item = item + 1) begin
+      if (s1_valid_reg && look_rank_reg[item]) begin
+        blank_history_reg[item] <= s1_lead_reg[item][LEAD_W-1] ?
+            {{(HISTORY - 1) {1'b0}}, s1_blank_reg[item]} :
             {blank_history_reg[item][HISTORY-2:0], s1_blank_reg[item]};
-        blank_count[item*CNT_W+:CNT_W] <= s1_first ? {{(CNT_W - 1) {1'b0}}, s1_blank_reg[item]} :
+        blank_count[item*CNT_W+:CNT_W] <= s1_lead_reg[item][LEAD_W-1] ?
+            {{(CNT_W - 1) {1'b0}}, s1_blank_reg[item]} :
             blank_count[item*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, s1_blank_reg[item]} +
             {{(CNT_W - 1) {1'b0}}, blank_lag_in[item]} -
             {{(CNT_W - 1) {1'b0}}, blank_lead_out[item]} -
@@ -204,10 +238,10 @@ module anm_os #(
   end
 
   // Stage 2: distances of the CUT from the arm ends
-  wire [ COL_W-1:0] s1_col = s1_lead_reg[BUS_W+:COL_W];
+  wire [ COL_W-1:0] s1_col = s1_lead_reg[0][WORD_W+:COL_W];
 
   reg               s2_valid_reg;
-  reg  [LEAD_W-1:0] s2_lead_reg;
+  reg  [LEAD_W-1:0] s2_lead_reg                            [0:LOOKS-1];
   reg               s2_cut_reg;
   reg  [ REL_W-1:0] s2_lead_rel_reg;
   reg  [ REL_W-1:0] s2_lag_rel_reg;
@@ -215,8 +249,10 @@ module anm_os #(
 
   // A look's window takes the lead cell only where it is unblanked
   always @(posedge clk) begin
-    s2_lead_reg     <= s1_lead_reg;
-    s2_use_reg      <= {LOOKS{s1_lead_reg[BUS_W+COL_W]}} & ~s1_blank_reg;
+    for (item = 0; item < LOOKS; item = item + 1) begin
+      s2_lead_reg[item] <= s1_lead_reg[item];
+      s2_use_reg[item]  <= s1_lead_reg[item][WORD_W+COL_W] & ~s1_blank_reg[item];
+    end
     s2_cut_reg      <= (s1_col >= cut_start_reg);
     s2_lead_rel_reg <= {1'b0, s1_col} - {1'b0, lead_start_reg};
     s2_lag_rel_reg  <= {1'b0, lag_end_reg} - {1'b0, s1_col};
@@ -233,7 +269,7 @@ module anm_os #(
   wire [CNT_W-1:0] s2_lag_count =
       s2_lag_none ? {CNT_W{1'b0}} : s2_lag_full ? arm_max_reg : s2_lag_rel_reg[CNT_W-1:0];
   wire [CNT_W-1:0] s2_count = {{(CNT_W - T_W) {1'b0}}, doppler_count_reg};
-  wire [TAG_W-1:0] s2_tag = s2_lead_reg[BUS_W+:TAG_W];
+  wire [TAG_W-1:0] s2_tag = s2_lead_reg[0][WORD_W+:TAG_W];
 
   reg s3_valid_reg;
   reg [TAG_W-1:0] s3_tag_reg;
@@ -242,14 +278,18 @@ module anm_os #(
   reg [CNT_W-1:0] s3_range_n_reg[0:LOOKS-1];
   reg [INDEX_W-1:0] s3_index_reg[0:LOOKS-1];
 
+  // The counts of a look that the job does not rank hold, although the
+  // shared arm counts go on
   always @(posedge clk) begin
     s3_tag_reg <= s2_tag;
     s3_cut_reg <= s2_cut_reg;
     for (item = 0; item < LOOKS; item = item + 1) begin
-      s3_n_reg[item] <= s2_lead_count + s2_lag_count + s2_count - blank_count[item*CNT_W+:CNT_W];
-      s3_range_n_reg[item] <= s2_lead_count + s2_lag_count - blank_count[item*CNT_W+:CNT_W];
-      s3_index_reg[item] <= s2_lead_count[INDEX_W-1:0] + s2_lag_count[INDEX_W-1:0] +
-          s2_count[INDEX_W-1:0] - blank_count[item*CNT_W+:INDEX_W] - one_index;
+      if (look_rank_reg[item]) begin
+        s3_n_reg[item] <= s2_lead_count + s2_lag_count + s2_count - blank_count[item*CNT_W+:CNT_W];
+        s3_range_n_reg[item] <= s2_lead_count + s2_lag_count - blank_count[item*CNT_W+:CNT_W];
+        s3_index_reg[item] <= s2_lead_count[INDEX_W-1:0] + s2_lag_count[INDEX_W-1:0] +
+            s2_count[INDEX_W-1:0] - blank_count[item*CNT_W+:INDEX_W] - one_index;
+      end
     end
   end
 
@@ -270,21 +310,26 @@ module anm_os #(
     end
   end
 
+  // Each look has its own copy of the CUT's tag, and its k' holds when the
+  // table is written in a job that does not rank the look
   reg             s4_valid_reg;
-  reg [TAG_W-1:0] s4_tag_reg;
+  reg [TAG_W-1:0] s4_tag_reg    [0:LOOKS-1];
   reg [CNT_W-1:0] s4_n_reg      [0:LOOKS-1];
   reg [CNT_W-1:0] s4_range_n_reg[0:LOOKS-1];
   reg [CNT_W-1:0] s4_kp_reg     [0:LOOKS-1];
 
   always @(posedge clk) begin
-    s4_tag_reg <= s3_tag_reg;
     for (item = 0; item < LOOKS; item = item + 1) begin
-      s4_n_reg[item]       <= s3_n_reg[item];
-      s4_range_n_reg[item] <= s3_range_n_reg[item];
-      s4_kp_reg[item]      <= (s3_n_reg[item] == {CNT_W{1'b0}}) ? {CNT_W{1'b0}} : kp_read[item];
+      if (look_rank_reg[item]) begin
+        s4_tag_reg[item]     <= s3_tag_reg;
+        s4_n_reg[item]       <= s3_n_reg[item];
+        s4_range_n_reg[item] <= s3_range_n_reg[item];
+        s4_kp_reg[item]      <= (s3_n_reg[item] == {CNT_W{1'b0}}) ? {CNT_W{1'b0}} : kp_read[item];
+      end
     end
   end
 
+  // Steps of a job that ranks nothing go no further than the scan inputs
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
       s1_valid_reg <= 1'b0;
@@ -292,42 +337,37 @@ module anm_os #(
       s3_valid_reg <= 1'b0;
       s4_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= sc_valid;
+      s1_valid_reg <= sc_valid & rank_reg;
       s2_valid_reg <= s1_valid_reg;
       s3_valid_reg <= s2_valid_reg;
       s4_valid_reg <= s3_valid_reg & s3_cut_reg;
     end
   end
 
-  // Window step
-  wire                   win_step = s2_valid_reg;
-  wire [      BUS_W-1:0] win_data = s2_lead_reg[BUS_W-1:0];
-  wire [      COL_W-1:0] win_col = s2_lead_reg[BUS_W+:COL_W];
-  wire                   win_first = s2_lead_reg[BUS_W+COL_W+1];
+  // Window steps, in the looks the job ranks
+  wire    [      LOOKS-1:0] win_step = {LOOKS{s2_valid_reg}} & look_rank_reg;
 
-  // Doppler arms. Each step brings column r+1, so the CUT of the next step
-  // sorts the copy held here while the new column replaces it.
-  wire [MAX_T*BUS_W-1:0] arm_data;
-  wire [      MAX_T-1:0] arm_live;
-  reg  [MAX_T*BUS_W-1:0] arm_data_reg;
-  reg  [      MAX_T-1:0] arm_live_reg;
-
-  anm_os_arms #(
-      .SLOTS (ROWS),
-      .SLOT_W(BUS_W),
-      .MAX_TD(`ANM_MAX_TD)
-  ) u_arms (
-      .col_data  (sc_col_data),
-      .arm_a_mask(sc_arm_a_mask),
-      .arm_b_mask(sc_arm_b_mask),
-      .lane_data (arm_data),
-      .lane_live (arm_live)
-  );
+  // Doppler column of each look, taken only in the 2D jobs that read the
+  // look, and only in the slots of the arms: the others give dead lanes,
+  // whose words the sort and split never read. Each step brings column r+1,
+  // so the CUT of the next step sorts the copy held here while the new
+  // column replaces it.
+  reg     [ROWS*WORD_W-1:0] col_reg                                          [0:LOOKS-1];
+  reg     [       ROWS-1:0] arm_a_mask_reg                                   [0:LOOKS-1];
+  reg     [       ROWS-1:0] arm_b_mask_reg                                   [0:LOOKS-1];
+  integer                   row;
 
   always @(posedge clk) begin
-    if (sc_valid) begin
-      arm_data_reg <= arm_data;
-      arm_live_reg <= arm_live;
+    for (item = 0; item < LOOKS; item = item + 1) begin
+      if (sc_valid && look_doppler_reg[item]) begin
+        for (row = 0; row < ROWS; row = row + 1) begin
+          if (sc_arm_a_mask[row] || sc_arm_b_mask[row]) begin
+            col_reg[item][row*WORD_W+:WORD_W] <= sc_col_data[(row*LOOKS+item)*WORD_W+:WORD_W];
+          end
+        end
+        arm_a_mask_reg[item] <= sc_arm_a_mask;
+        arm_b_mask_reg[item] <= sc_arm_b_mask;
+      end
     end
   end
 
@@ -346,6 +386,10 @@ module anm_os #(
       wire [       CNT_W-1:0] n;
       wire [       CNT_W-1:0] kp;
       wire [       SUM_W-1:0] sum;
+      wire [MAX_T*WORD_W-1:0] arm_data;
+      wire [       MAX_T-1:0] arm_live;
+      reg  [MAX_T*WORD_W-1:0] arm_data_reg;
+      reg  [       MAX_T-1:0] arm_live_reg;
 
       anm_os_window #(
           .DATA_W(WORD_W),
@@ -357,20 +401,39 @@ module anm_os #(
           .rst_n     (rst_n),
           .clear     (job_clear),
           .span      (span_reg),
-          .step      (win_step),
-          .first     (win_first),
+          .step      (win_step[look]),
+          .first     (s2_lead_reg[look][LEAD_W-1]),
           .lead_valid(s2_use_reg[look]),
-          .col       (win_col),
-          .data      (win_data[look*WORD_W+:WORD_W]),
+          .col       (s2_lead_reg[look][WORD_W+:COL_W]),
+          .data      (s2_lead_reg[look][WORD_W-1:0]),
           .value_flat(value_flat),
           .tag_flat  (tag_flat),
           .live      (live)
       );
 
+      // Arm rotation of the registered column, in its own stage ahead of
+      // the sorting network
+      anm_os_arms #(
+          .SLOTS (ROWS),
+          .SLOT_W(WORD_W),
+          .MAX_TD(`ANM_MAX_TD)
+      ) u_arms (
+          .col_data  (col_reg[look]),
+          .arm_a_mask(arm_a_mask_reg[look]),
+          .arm_b_mask(arm_b_mask_reg[look]),
+          .lane_data (arm_data),
+          .lane_live (arm_live)
+      );
+
+      always @(posedge clk) begin
+        arm_data_reg <= arm_data;
+        arm_live_reg <= arm_live;
+      end
+
       // A dead lane sorts above every word
       for (word = 0; word < MAX_T; word = word + 1) begin : g_key
         assign doppler_in[word*KEY_W+:KEY_W] = {
-          ~arm_live_reg[word], arm_data_reg[word*BUS_W+look*WORD_W+:WORD_W]
+          ~arm_live_reg[word], arm_data_reg[word*WORD_W+:WORD_W]
         };
       end
 
@@ -396,8 +459,9 @@ module anm_os #(
           .clk             (clk),
           .rst_n           (rst_n),
           .clear           (job_clear),
-          .in_valid        (s4_valid_reg),
-          .in_tag          (s4_tag_reg),
+          .two_d           (look_doppler_reg[look]),
+          .in_valid        (s4_valid_reg & look_rank_reg[look]),
+          .in_tag          (s4_tag_reg[look]),
           .in_n            (s4_n_reg[look]),
           .in_range_n      (s4_range_n_reg[look]),
           .in_kp           (s4_kp_reg[look]),

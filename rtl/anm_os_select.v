@@ -7,7 +7,8 @@
 // k'-T in an adder tree that adds two levels a stage twice, reduces the five
 // partial sums left without carry chains, and makes one add. The last stage
 // adds the words the split takes and holds the result until the next CUT.
-// With T of 0 this is the range-only OS and CMLD.
+// With T of 0 this is the range-only OS and CMLD. Without Doppler words in
+// the job the lanes past k' and the split's Doppler side hold at constants.
 
 `include "anm_defs.vh"
 
@@ -23,6 +24,8 @@ module anm_os_select #(
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        clear,
+    // The job has Doppler words; static for a job
+    input  wire                        two_d,
     input  wire                        in_valid,
     input  wire [           TAG_W-1:0] in_tag,
     input  wire [           CNT_W-1:0] in_n,
@@ -111,7 +114,8 @@ module anm_os_select #(
   end
 
   // Stage 2: lane i takes the entry ranked k'-i, the tree the ranks up to
-  // the limit. A rank that no entry holds leaves its lane at zero.
+  // the limit. A rank that no entry holds leaves its lane at zero, and so
+  // does every lane past the first in a job without Doppler words.
   reg  [LANES*DATA_W-1:0] lane_flat;
   wire [SLOTS*DATA_W-1:0] kept_flat;
   wire [ SLOTS*LANES-1:0] pick;
@@ -121,7 +125,11 @@ module anm_os_select #(
       wire [CNT_W-1:0] entry_rank = s1_rank_reg[i*CNT_W+:CNT_W];
       wire [CNT_W-1:0] gap = s1_kp_reg - entry_rank;
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        assign pick[i*LANES+lane] = s1_train_reg[i] & (gap == lane);
+        if (lane == 0) begin : g_range
+          assign pick[i*LANES+lane] = s1_train_reg[i] & (gap == lane);
+        end else begin : g_doppler
+          assign pick[i*LANES+lane] = s1_train_reg[i] & (gap == lane) & two_d;
+        end
       end
       assign kept_flat[i*DATA_W+:DATA_W] =
           (s1_train_reg[i] & (entry_rank <= s1_limit_reg)) ? s1_value_reg[i*DATA_W+:DATA_W] : {DATA_W{1'b0}};
@@ -170,6 +178,7 @@ module anm_os_select #(
       .SUM_W (SUM_W)
   ) u_split (
       .clk          (clk),
+      .two_d        (two_d),
       .lane_flat    (s2_lane_reg),
       .doppler_flat (doppler_flat),
       .doppler_count(s2_count_reg),

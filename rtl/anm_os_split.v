@@ -6,7 +6,9 @@
 // every split at once, take the lowest right one, and answer with the larger
 // of its last words. For the sum of the k' smallest we add the range lanes
 // and Doppler words that the split takes beyond rank k'-T, and the caller
-// adds the range words up to that rank.
+// adds the range words up to that rank. Without Doppler words only split 0
+// can be right, and the tests of the others and the words they would take
+// see constants, so that side holds while split 0 answers.
 
 `include "anm_defs.vh"
 
@@ -18,6 +20,8 @@ module anm_os_split #(
     parameter SUM_W  = `ANM_CMLD_W
 ) (
     input  wire                        clk,
+    // The job has Doppler words; static for a job
+    input  wire                        two_d,
     input  wire [(MAX_T+1)*DATA_W-1:0] lane_flat,
     input  wire [MAX_T*(DATA_W+1)-1:0] doppler_flat,
     input  wire [             T_W-1:0] doppler_count,
@@ -42,17 +46,24 @@ module anm_os_split #(
   genvar j;
   genvar i;
 
+  // Inputs of the tests against the Doppler words, zero in a job without
+  // them. Lanes past the first are already zero there.
+  wire [CNT_W-1:0] kp_held = two_d ? kp : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] range_n_held = two_d ? range_n : {CNT_W{1'b0}};
+  wire [DATA_W-1:0] lane_held = two_d ? lane_flat[DATA_W-1:0] : {DATA_W{1'b0}};
+
   // Compare keys. A missing rank carries a flag above the word, so a rank
   // below 1 sorts under every word and a rank past the list over every word,
-  // saturated words included.
+  // saturated words included. They meet only the Doppler words.
   wire [SPLITS*KEY_W-1:0] range_key;
-  wire [ MAX_T*KEY_W-1:0] doppler_key;
+  wire [MAX_T*KEY_W-1:0] doppler_key;
 
   generate
     for (j = 0; j < SPLITS; j = j + 1) begin : g_range_key
-      wire below = ({{(32 - CNT_W) {1'b0}}, kp} <= j);
-      wire above = ({{(32 - CNT_W) {1'b0}}, kp} > {{(32 - CNT_W) {1'b0}}, range_n} + j);
-      assign range_key[j*KEY_W+:KEY_W] = {above, ~below, lane_flat[j*DATA_W+:DATA_W]};
+      wire below = ({{(32 - CNT_W) {1'b0}}, kp_held} <= j);
+      wire above = ({{(32 - CNT_W) {1'b0}}, kp_held} > {{(32 - CNT_W) {1'b0}}, range_n_held} + j);
+      wire [DATA_W-1:0] lane_word = (j == 0) ? lane_held : lane_flat[j*DATA_W+:DATA_W];
+      assign range_key[j*KEY_W+:KEY_W] = {above, ~below, lane_word};
     end
 
     for (j = 0; j < MAX_T; j = j + 1) begin : g_doppler_key
@@ -68,7 +79,10 @@ module anm_os_split #(
   generate
     for (j = 0; j < SPLITS; j = j + 1) begin : g_split
       wire [KEY_W-1:0] last_range = range_key[j*KEY_W+:KEY_W];
-      wire range_enough = ({{(32 - CNT_W) {1'b0}}, range_n} + j >= {{(32 - CNT_W) {1'b0}}, kp});
+      wire [CNT_W-1:0] split_kp = (j == 0) ? kp : kp_held;
+      wire [CNT_W-1:0] split_range_n = (j == 0) ? range_n : range_n_held;
+      wire range_enough = ({{(32 - CNT_W) {1'b0}}, split_range_n} + j >=
+          {{(32 - CNT_W) {1'b0}}, split_kp});
       wire possible;
       wire doppler_fits;
       wire range_fits;
@@ -80,7 +94,7 @@ module anm_os_split #(
       end else begin : g_some
         wire [KEY_W-1:0] last_doppler = doppler_key[(j-1)*KEY_W+:KEY_W];
         assign possible = ({{(32 - T_W) {1'b0}}, doppler_count} >= j) &&
-            ({{(32 - CNT_W) {1'b0}}, kp} >= j) && range_enough;
+            ({{(32 - CNT_W) {1'b0}}, kp_held} >= j) && range_enough;
         assign doppler_fits = (last_doppler <= range_key[(j-1)*KEY_W+:KEY_W]);
         wire doppler_last = (last_range <= last_doppler);
         assign candidate[j*DATA_W+:DATA_W] =
@@ -125,10 +139,10 @@ module anm_os_split #(
 
   always @(posedge clk) begin
     s3_first_reg     <= first;
-    s3_seen_reg      <= ok_seen;
-    s3_any_reg       <= |split_ok;
+    s3_seen_reg      <= ok_seen & {MAX_T{two_d}};
+    s3_any_reg       <= two_d & (|split_ok);
     s3_candidate_reg <= candidate;
-    s3_range_reg     <= lane_flat[MAX_T*DATA_W-1:0];
+    s3_range_reg     <= {lane_flat[MAX_T*DATA_W-1:DATA_W], lane_held};
     for (word = 0; word < MAX_T; word = word + 1) begin
       s3_doppler_reg[word*DATA_W+:DATA_W] <= doppler_key[word*KEY_W+:DATA_W];
     end

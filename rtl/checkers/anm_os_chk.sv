@@ -1,4 +1,5 @@
-// os checks: scan rules, fixed latency, sorted windows and the rank of every CUT
+// os checks: scan rules, fixed latency, sorted windows, the rank of every CUT
+// and the paths that hold in jobs that do not read them
 
 `include "anm_defs.vh"
 
@@ -6,7 +7,7 @@ module anm_os_chk (
     input logic                                     clk,
     input logic                                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the window, estimator and range fields are checked
+    // Only the window, estimator, range and look count fields are checked
     input logic [                   `ANM_JOB_W-1:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                     job_clear,
@@ -16,7 +17,7 @@ module anm_os_chk (
     input logic [                   `ANM_COL_W-1:0] sc_lead_col,
     input logic                                     sc_lead_valid,
     input logic [               `ANM_MAX_LOOKS-1:0] sc_lead_blank,
-    input logic                                     window_step,
+    input logic [               `ANM_MAX_LOOKS-1:0] window_step,
     input logic [               `ANM_MAX_LOOKS-1:0] window_lead_valid,
     input logic [               `ANM_MAX_LOOKS-1:0] look_valid,
     input logic [`ANM_MAX_LOOKS*`ANM_OS_LOOK_W-1:0] os_look
@@ -31,6 +32,16 @@ module anm_os_chk (
   int doppler_words;
   int span;
   int col;
+  logic ranked;
+  logic [LOOKS-1:0] look_mask;
+
+  // Looks whose bundle decide reads: those below L in the ranked estimators
+  assign ranked = job_cfg[`ANM_JOB_EST] == `ANM_EST_OS || job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD ||
+      job_cfg[`ANM_JOB_EST] == `ANM_EST_OS2D || job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD2D;
+
+  always_comb begin
+    for (int l = 0; l < LOOKS; l++) look_mask[l] = ranked && int'(job_cfg[`ANM_JOB_LOOKS]) > l;
+  end
 
   assign range_size = int'(job_cfg[`ANM_JOB_RANGE]);
   assign tr = int'(job_cfg[`ANM_JOB_TR]);
@@ -86,27 +97,35 @@ module anm_os_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(sc_valid && job_clear))
   else $error("os: scan step during job_clear");
 
-  // Fixed latency
+  // Fixed latency, in the jobs that read the bundle
   // The fixed latency is the property, so the long $past is intended
   /* verilator lint_off TICKCOUNT */
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) quiet_reg == 5'(LATENCY) |-> look_valid[0] == $past(
-      sc_valid && col >= span, LATENCY
+      sc_valid && col >= span && look_mask[0], LATENCY
   ))
   else $error("os: bundle not at the fixed latency");
   /* verilator lint_on TICKCOUNT */
 
+  // A step reaches the windows of the looks the job ranks and no others
+  a_window_step :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_reg != '0 |-> window_step == ($past(
+      sc_valid, 2
+  ) ? look_mask : '0))
+  else $error("os: a window steps in a look the job does not rank, or misses a step");
+
   // A look's window takes the lead cell only when it is in the map and not
   // blanked for that look
   a_window_blank :
-  assert property (@(posedge clk) disable iff (!rst_n) window_step |-> window_lead_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) window_step != '0 |-> ((window_lead_valid ^ $past(
       sc_lead_valid ? ~sc_lead_blank : '0, 2
-  ))
+  )) & window_step) == '0)
   else $error("os: window takes a blanked or missing lead cell, or drops a valid one");
 
   a_looks_together :
-  assert property (@(posedge clk) disable iff (!rst_n) look_valid == '0 || look_valid == '1)
-  else $error("os: looks deliver their bundles in different cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) look_valid == '0 || look_valid == look_mask)
+  else
+    $error("os: looks deliver their bundles in different cycles, or a look the job does not read");
 
   // Counts. Blanked cells give each look its own n, and looks with the same
   // n read the same k'.
@@ -120,12 +139,14 @@ module anm_os_chk (
       logic [LOOK_W-1:0] bundle;
       logic [LOOK_W-1:0] other;
       bundle = os_look[l*LOOK_W+:LOOK_W];
+      if (!look_mask[l]) continue;
       if (bundle[`ANM_OS_KP] > bundle[`ANM_OS_N]) counts_ok = 1'b0;
       if (int'(bundle[`ANM_OS_N]) > 2 * tr + doppler_words) counts_ok = 1'b0;
       if (int'(bundle[`ANM_OS_N]) < doppler_words) counts_ok = 1'b0;
       for (int m = 0; m < LOOKS; m++) begin
         other = os_look[m*LOOK_W+:LOOK_W];
-        if (bundle[`ANM_OS_N] == other[`ANM_OS_N] && bundle[`ANM_OS_KP] != other[`ANM_OS_KP]) begin
+        if (look_mask[m] && bundle[`ANM_OS_N] == other[`ANM_OS_N] &&
+            bundle[`ANM_OS_KP] != other[`ANM_OS_KP]) begin
           counts_ok = 1'b0;
         end
       end
@@ -419,6 +440,7 @@ module anm_os_rank_chk #(
   int   gr;
   int   td;
   int   rank_k;
+  int   looks;
   logic ranked;
   logic two_d;
 
@@ -427,6 +449,7 @@ module anm_os_rank_chk #(
   assign gr = int'(job_cfg[`ANM_JOB_GR]);
   assign td = int'(job_cfg[`ANM_JOB_TD]);
   assign rank_k = int'(job_cfg[`ANM_JOB_OSK]);
+  assign looks = int'(job_cfg[`ANM_JOB_LOOKS]);
   assign two_d = job_cfg[`ANM_JOB_EST] == `ANM_EST_OS2D || job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD2D;
   assign ranked = two_d || job_cfg[`ANM_JOB_EST] == `ANM_EST_OS ||
       job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD;
@@ -497,7 +520,7 @@ module anm_os_rank_chk #(
   int ring_n_reg[DEPTH][LOOKS];
   int ring_kp_reg[DEPTH][LOOKS];
   longint unsigned ring_sum_reg[DEPTH][LOOKS];
-  logic ring_ranked_reg[DEPTH];
+  int ring_looks_reg[DEPTH];
   logic [3:0] write_reg;
   logic [3:0] read_reg;
   int fill_reg;
@@ -557,7 +580,7 @@ module anm_os_rank_chk #(
       if (training(c, cut)) want++;
     end
     if (step_valid_reg[SELECT_DELAY] && ranked) begin
-      for (int l = 0; l < LOOKS; l++) begin
+      for (int l = 0; l < LOOKS && l < looks; l++) begin
         seen  = '0;
         found = 0;
         for (int s = 0; s < SLOTS; s++) begin
@@ -581,19 +604,19 @@ module anm_os_rank_chk #(
       read_reg  <= '0;
       fill_reg  <= 0;
     end else begin
-      if (step_valid_reg[SELECT_DELAY]) write_reg <= write_reg + 1'b1;
+      if (step_valid_reg[SELECT_DELAY] && ranked) write_reg <= write_reg + 1'b1;
       if (look_valid[0] && fill_reg != 0) read_reg <= read_reg + 1'b1;
-      fill_reg <= fill_reg + int'(step_valid_reg[SELECT_DELAY]) -
+      fill_reg <= fill_reg + int'(step_valid_reg[SELECT_DELAY] && ranked) -
           int'(look_valid[0] && fill_reg != 0);
     end
-    if (step_valid_reg[SELECT_DELAY]) begin
-      ring_ranked_reg[write_reg] <= ranked;
-      if (ranked) begin
+    if (step_valid_reg[SELECT_DELAY] && ranked) begin
+      ring_looks_reg[write_reg] <= looks;
+      begin
         int cut;
         int lead;
         cut  = step_cut_reg[SELECT_DELAY];
         lead = cut + tr + gr;
-        for (int l = 0; l < LOOKS; l++) begin
+        for (int l = 0; l < LOOKS && l < looks; l++) begin
           word_t words[MAX_N];
           int n;
           int column;
@@ -631,7 +654,7 @@ module anm_os_rank_chk #(
   logic kth_ok;
   logic sum_ok;
 
-  assign head_ranked = fill_reg != 0 && ring_ranked_reg[read_reg];
+  assign head_ranked = fill_reg != 0;
 
   always_comb begin
     n_ok   = 1'b1;
@@ -649,6 +672,7 @@ module anm_os_rank_chk #(
       kp      = ring_kp_reg[read_reg][l];
       below   = 0;
       at_most = 0;
+      if (l >= ring_looks_reg[read_reg]) continue;
       if (head_ranked) begin
         for (int i = 0; i < ring_n_reg[read_reg][l]; i++) begin
           if (ring_word_reg[read_reg][l][i] < kth) below++;
@@ -847,6 +871,205 @@ module anm_os_rank_chk #(
 endmodule
 /* verilator lint_on DECLFILENAME */
 
+// Held paths. A job that does not rank holds the windows, the select and
+// the stage registers of every look; a look at or above L holds them in a
+// ranked job; and the Doppler side of a look, its column registers, arms,
+// sorting network, the select's lanes past the first and the split's Doppler
+// tests, holds outside the 2D jobs with Doppler words. Which paths a job
+// reads comes from the job settings here, not from the design's own enables.
+// A held register keeps its value, X included, from a few cycles after the
+// job starts, when the steps of the previous job have left the pipeline.
+/* verilator lint_off DECLFILENAME */
+module anm_os_hold_chk #(
+    parameter int MAX_TR = 32,
+    parameter int MAX_GR = 4,
+    localparam int LOOKS = `ANM_MAX_LOOKS,
+    localparam int WORD_W = `ANM_POWER_W,
+    localparam int COL_W = `ANM_COL_W,
+    localparam int CNT_W = `ANM_KP_W,
+    localparam int SUM_W = `ANM_CMLD_W,
+    localparam int LOOK_W = `ANM_OS_LOOK_W,
+    localparam int ROWS = `ANM_SLOTS,
+    localparam int TAG_W = 7,
+    localparam int MAX_T = 2 * `ANM_MAX_TD,
+    localparam int SLOTS = 2 * MAX_TR + 2 * MAX_GR + 1,
+    localparam int SPLITS = MAX_T + 1,
+    localparam int KEY_W = WORD_W + 1,
+    localparam int INDEX_W = $clog2(2 * MAX_TR + MAX_T),
+    localparam int REL_W = COL_W + 1,
+    localparam int LEAD_W = 2 + COL_W + WORD_W,
+    localparam int SHARED_W = 4 + 1 + 2 * REL_W + TAG_W + 1 + LOOKS,
+    localparam int COUNTS_W = 6 * CNT_W + INDEX_W + TAG_W,
+    localparam int PEND_W = 3 + TAG_W + WORD_W,
+    localparam int SELECT_W = 2 + 3 * WORD_W + 2 * SUM_W + 2 * CNT_W + SPLITS,
+    localparam int COLUMN_W = ROWS * WORD_W + 2 * ROWS,
+    localparam int SPLIT_WORDS_W = 3 * MAX_T * WORD_W + MAX_T + 1,
+    localparam int TERMS = 2 * MAX_T,
+    localparam int C1 = (TERMS + 1) / 2,
+    localparam int C3 = ((C1 + 1) / 2 + 1) / 2,
+    localparam int SPLIT_SUMS_W = C1 * (WORD_W + 1) + C3 * (WORD_W + 3) + 2 * SUM_W
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the estimator, look count and Td fields are read
+    input logic [`ANM_JOB_W-1:0] job_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic job_clear,
+    // Stages that all looks share
+    input logic [SHARED_W-1:0] shared,
+    // Range side of each look
+    input logic [LOOKS-1:0][LEAD_W-1:0] lead,
+    input logic [LOOKS-1:0][LEAD_W-1:0] lead_late,
+    input logic [LOOKS-1:0] lead_blank,
+    input logic [LOOKS-1:0] lead_use,
+    input logic [LOOKS-1:0][SLOTS-1:0] history,
+    input logic [LOOKS-1:0][COUNTS_W-1:0] counts,
+    input logic [LOOKS-1:0][SLOTS*WORD_W-1:0] window_value,
+    input logic [LOOKS-1:0][SLOTS*TAG_W-1:0] window_tag,
+    input logic [LOOKS-1:0][4*SLOTS-1:0] window_flags,
+    input logic [LOOKS-1:0][PEND_W-1:0] window_pend,
+    input logic [LOOKS-1:0][2*SLOTS*WORD_W-1:0] select_value,
+    input logic [LOOKS-1:0][SLOTS*(CNT_W+1)-1:0] select_rank,
+    input logic [LOOKS-1:0][SELECT_W-1:0] select_out,
+    input logic [LOOKS*LOOK_W-1:0] os_look,
+    // Doppler side of each look
+    input logic [LOOKS-1:0][COLUMN_W-1:0] column,
+    input logic [LOOKS-1:0][MAX_T*KEY_W-1:0] arms,
+    input logic [LOOKS-1:0][MAX_T*KEY_W-1:0] sorted,
+    input logic [LOOKS-1:0][MAX_T*WORD_W-1:0] lanes,
+    input logic [LOOKS-1:0][SPLIT_WORDS_W-1:0] split_words,
+    input logic [LOOKS-1:0][SPLIT_SUMS_W-1:0] split_sums
+);
+
+  // Every register the job's steps could move reaches its held value within
+  // the cell latency of the last step, and a few cycles more cover the
+  // clear itself
+  localparam int SETTLE = `ANM_CELL_LATENCY + 8;
+
+  logic [5:0] settle_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      settle_reg <= '0;
+    end else if (settle_reg != 6'(SETTLE)) begin
+      settle_reg <= settle_reg + 6'd1;
+    end
+  end
+
+  logic settled;
+  logic ranked;
+  logic doppler;
+  logic [LOOKS-1:0] look_used;
+
+  assign settled = settle_reg == 6'(SETTLE);
+  assign ranked = job_cfg[`ANM_JOB_EST] == `ANM_EST_OS || job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD ||
+      job_cfg[`ANM_JOB_EST] == `ANM_EST_OS2D || job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD2D;
+  assign doppler = (job_cfg[`ANM_JOB_EST] == `ANM_EST_OS2D ||
+      job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD2D) && job_cfg[`ANM_JOB_TD] != '0;
+
+  always_comb begin
+    for (int l = 0; l < LOOKS; l++) look_used[l] = int'(job_cfg[`ANM_JOB_LOOKS]) > l;
+  end
+
+  // Each register group as it was in the cycle before
+  logic [SHARED_W-1:0] shared_was;
+  logic [LOOKS-1:0][LEAD_W-1:0] lead_was;
+  logic [LOOKS-1:0][LEAD_W-1:0] lead_late_was;
+  logic [LOOKS-1:0] lead_blank_was;
+  logic [LOOKS-1:0] lead_use_was;
+  logic [LOOKS-1:0][SLOTS-1:0] history_was;
+  logic [LOOKS-1:0][COUNTS_W-1:0] counts_was;
+  logic [LOOKS-1:0][SLOTS*WORD_W-1:0] window_value_was;
+  logic [LOOKS-1:0][SLOTS*TAG_W-1:0] window_tag_was;
+  logic [LOOKS-1:0][4*SLOTS-1:0] window_flags_was;
+  logic [LOOKS-1:0][PEND_W-1:0] window_pend_was;
+  logic [LOOKS-1:0][2*SLOTS*WORD_W-1:0] select_value_was;
+  logic [LOOKS-1:0][SLOTS*(CNT_W+1)-1:0] select_rank_was;
+  logic [LOOKS-1:0][SELECT_W-1:0] select_out_was;
+  logic [LOOKS*LOOK_W-1:0] os_look_was;
+  logic [LOOKS-1:0][COLUMN_W-1:0] column_was;
+  logic [LOOKS-1:0][MAX_T*KEY_W-1:0] arms_was;
+  logic [LOOKS-1:0][MAX_T*KEY_W-1:0] sorted_was;
+  logic [LOOKS-1:0][MAX_T*WORD_W-1:0] lanes_was;
+  logic [LOOKS-1:0][SPLIT_WORDS_W-1:0] split_words_was;
+  logic [LOOKS-1:0][SPLIT_SUMS_W-1:0] split_sums_was;
+
+  always_ff @(posedge clk) begin
+    shared_was       <= shared;
+    lead_was         <= lead;
+    lead_late_was    <= lead_late;
+    lead_blank_was   <= lead_blank;
+    lead_use_was     <= lead_use;
+    history_was      <= history;
+    counts_was       <= counts;
+    window_value_was <= window_value;
+    window_tag_was   <= window_tag;
+    window_flags_was <= window_flags;
+    window_pend_was  <= window_pend;
+    select_value_was <= select_value;
+    select_rank_was  <= select_rank;
+    select_out_was   <= select_out;
+    os_look_was      <= os_look;
+    column_was       <= column;
+    arms_was         <= arms;
+    sorted_was       <= sorted;
+    lanes_was        <= lanes;
+    split_words_was  <= split_words;
+    split_sums_was   <= split_sums;
+  end
+
+  // Groups that moved, compared with === so that a held X counts as held
+  logic shared_moved;
+  logic [LOOKS-1:0] range_moved;
+  logic [LOOKS-1:0] doppler_moved;
+
+  always_comb begin
+    shared_moved = shared !== shared_was;
+    for (int l = 0; l < LOOKS; l++) begin
+      range_moved[l] = lead[l] !== lead_was[l] || lead_late[l] !== lead_late_was[l] ||
+          lead_blank[l] !== lead_blank_was[l] || lead_use[l] !== lead_use_was[l] ||
+          history[l] !== history_was[l] || counts[l] !== counts_was[l] ||
+          window_value[l] !== window_value_was[l] || window_tag[l] !== window_tag_was[l] ||
+          window_flags[l] !== window_flags_was[l] || window_pend[l] !== window_pend_was[l] ||
+          select_value[l] !== select_value_was[l] || select_rank[l] !== select_rank_was[l] ||
+          select_out[l] !== select_out_was[l] ||
+          os_look[l*LOOK_W+:LOOK_W] !== os_look_was[l*LOOK_W+:LOOK_W];
+      doppler_moved[l] = column[l] !== column_was[l] || arms[l] !== arms_was[l] ||
+          sorted[l] !== sorted_was[l] || lanes[l] !== lanes_was[l] ||
+          split_words[l] !== split_words_was[l] || split_sums[l] !== split_sums_was[l];
+    end
+  end
+
+  a_hold_unranked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled && !ranked |-> !shared_moved && range_moved == '0)
+  else $error("os hold: windows, select or stage registers move in a job that does not rank");
+
+  a_hold_doppler :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && !doppler |-> doppler_moved == '0)
+  else
+    $error(
+        "os hold: Doppler column, arms, sort or split moves outside the 2D jobs with Doppler words"
+    );
+
+  a_hold_looks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled && ranked |-> ((range_moved | doppler_moved) & ~look_used) == '0)
+  else $error("os hold: a look at or above the job's look count moves");
+
+  // The held paths are seen held and the used ones seen moving
+  c_hold_unranked :
+  cover property (@(posedge clk) disable iff (!rst_n) settled && !ranked && shared_was != '0);
+  c_hold_doppler_1d :
+  cover property (@(posedge clk) disable iff (!rst_n) settled && ranked && !doppler && range_moved[0]);
+  c_hold_looks :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    settled && doppler && !look_used[LOOKS-1] && doppler_moved[0]);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
 bind anm_os anm_os_chk u_os_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -858,7 +1081,7 @@ bind anm_os anm_os_chk u_os_chk (
     .sc_lead_col      (sc_lead_col),
     .sc_lead_valid    (sc_lead_valid),
     .sc_lead_blank    (sc_lead_blank),
-    .window_step      (s2_valid_reg),
+    .window_step      (win_step),
     .window_lead_valid(s2_use_reg),
     .look_valid       (look_valid),
     .os_look          (os_look)
@@ -901,7 +1124,7 @@ bind anm_os_select anm_os_select_chk #(
     .s3_valid_reg(s3_valid_reg),
     .s3_n_reg    (s3_n_reg),
     .s3_kp_reg   (s3_kp_reg),
-    .split_any   (u_split.s3_any_reg),
+    .split_any   (|u_split.s3_first_reg),
     .split_first (u_split.s3_first_reg)
 );
 
@@ -952,4 +1175,286 @@ bind anm_os anm_os_rank_chk #(
     }),
     .look_valid(look_valid),
     .os_look(os_look)
+);
+
+bind anm_os anm_os_hold_chk #(
+    .MAX_TR(MAX_TR),
+    .MAX_GR(MAX_GR)
+) u_hold_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_cfg(job_cfg),
+    .job_clear(job_clear),
+    .shared({
+      s1_valid_reg,
+      s2_valid_reg,
+      s3_valid_reg,
+      s4_valid_reg,
+      s2_cut_reg,
+      s2_lead_rel_reg,
+      s2_lag_rel_reg,
+      s3_tag_reg,
+      s3_cut_reg,
+      look_valid
+    }),
+    .lead({s1_lead_reg[3], s1_lead_reg[2], s1_lead_reg[1], s1_lead_reg[0]}),
+    .lead_late({s2_lead_reg[3], s2_lead_reg[2], s2_lead_reg[1], s2_lead_reg[0]}),
+    .lead_blank(s1_blank_reg),
+    .lead_use(s2_use_reg),
+    .history({
+      blank_history_reg[3], blank_history_reg[2], blank_history_reg[1], blank_history_reg[0]
+    }),
+    .counts({
+      {
+        blank_count[3*CNT_W+:CNT_W],
+        s3_n_reg[3],
+        s3_range_n_reg[3],
+        s3_index_reg[3],
+        s4_tag_reg[3],
+        s4_n_reg[3],
+        s4_range_n_reg[3],
+        s4_kp_reg[3]
+      },
+      {
+        blank_count[2*CNT_W+:CNT_W],
+        s3_n_reg[2],
+        s3_range_n_reg[2],
+        s3_index_reg[2],
+        s4_tag_reg[2],
+        s4_n_reg[2],
+        s4_range_n_reg[2],
+        s4_kp_reg[2]
+      },
+      {
+        blank_count[1*CNT_W+:CNT_W],
+        s3_n_reg[1],
+        s3_range_n_reg[1],
+        s3_index_reg[1],
+        s4_tag_reg[1],
+        s4_n_reg[1],
+        s4_range_n_reg[1],
+        s4_kp_reg[1]
+      },
+      {
+        blank_count[0*CNT_W+:CNT_W],
+        s3_n_reg[0],
+        s3_range_n_reg[0],
+        s3_index_reg[0],
+        s4_tag_reg[0],
+        s4_n_reg[0],
+        s4_range_n_reg[0],
+        s4_kp_reg[0]
+      }
+    }),
+    .window_value({
+      g_look[3].u_window.value_flat,
+      g_look[2].u_window.value_flat,
+      g_look[1].u_window.value_flat,
+      g_look[0].u_window.value_flat
+    }),
+    .window_tag({
+      g_look[3].u_window.tag_flat,
+      g_look[2].u_window.tag_flat,
+      g_look[1].u_window.tag_flat,
+      g_look[0].u_window.tag_flat
+    }),
+    .window_flags({
+      {
+        g_look[3].u_window.empty_reg,
+        g_look[3].u_window.void_reg,
+        g_look[3].u_window.lower_reg,
+        g_look[3].u_window.removed_reg
+      },
+      {
+        g_look[2].u_window.empty_reg,
+        g_look[2].u_window.void_reg,
+        g_look[2].u_window.lower_reg,
+        g_look[2].u_window.removed_reg
+      },
+      {
+        g_look[1].u_window.empty_reg,
+        g_look[1].u_window.void_reg,
+        g_look[1].u_window.lower_reg,
+        g_look[1].u_window.removed_reg
+      },
+      {
+        g_look[0].u_window.empty_reg,
+        g_look[0].u_window.void_reg,
+        g_look[0].u_window.lower_reg,
+        g_look[0].u_window.removed_reg
+      }
+    }),
+    .window_pend({
+      {
+        g_look[3].u_window.pend_valid_reg,
+        g_look[3].u_window.pend_first_reg,
+        g_look[3].u_window.pend_void_reg,
+        g_look[3].u_window.pend_tag_reg,
+        g_look[3].u_window.pend_value_reg
+      },
+      {
+        g_look[2].u_window.pend_valid_reg,
+        g_look[2].u_window.pend_first_reg,
+        g_look[2].u_window.pend_void_reg,
+        g_look[2].u_window.pend_tag_reg,
+        g_look[2].u_window.pend_value_reg
+      },
+      {
+        g_look[1].u_window.pend_valid_reg,
+        g_look[1].u_window.pend_first_reg,
+        g_look[1].u_window.pend_void_reg,
+        g_look[1].u_window.pend_tag_reg,
+        g_look[1].u_window.pend_value_reg
+      },
+      {
+        g_look[0].u_window.pend_valid_reg,
+        g_look[0].u_window.pend_first_reg,
+        g_look[0].u_window.pend_void_reg,
+        g_look[0].u_window.pend_tag_reg,
+        g_look[0].u_window.pend_value_reg
+      }
+    }),
+    .select_value({
+      {g_look[3].u_select.s1_value_reg, g_look[3].u_select.s2_kept_reg},
+      {g_look[2].u_select.s1_value_reg, g_look[2].u_select.s2_kept_reg},
+      {g_look[1].u_select.s1_value_reg, g_look[1].u_select.s2_kept_reg},
+      {g_look[0].u_select.s1_value_reg, g_look[0].u_select.s2_kept_reg}
+    }),
+    .select_rank({
+      {g_look[3].u_select.s1_rank_reg, g_look[3].u_select.s1_train_reg},
+      {g_look[2].u_select.s1_rank_reg, g_look[2].u_select.s1_train_reg},
+      {g_look[1].u_select.s1_rank_reg, g_look[1].u_select.s1_train_reg},
+      {g_look[0].u_select.s1_rank_reg, g_look[0].u_select.s1_train_reg}
+    }),
+    .select_out({
+      {
+        g_look[3].u_select.s1_valid_reg,
+        g_look[3].u_select.out_valid_reg,
+        g_look[3].u_select.s2_lane_reg[WORD_W-1:0],
+        g_look[3].u_select.s6_range_sum_reg,
+        g_look[3].kth,
+        g_look[3].n,
+        g_look[3].kp,
+        g_look[3].sum,
+        g_look[3].u_select.u_split.s3_first_reg,
+        g_look[3].u_select.u_split.s3_candidate_reg[WORD_W-1:0]
+      },
+      {
+        g_look[2].u_select.s1_valid_reg,
+        g_look[2].u_select.out_valid_reg,
+        g_look[2].u_select.s2_lane_reg[WORD_W-1:0],
+        g_look[2].u_select.s6_range_sum_reg,
+        g_look[2].kth,
+        g_look[2].n,
+        g_look[2].kp,
+        g_look[2].sum,
+        g_look[2].u_select.u_split.s3_first_reg,
+        g_look[2].u_select.u_split.s3_candidate_reg[WORD_W-1:0]
+      },
+      {
+        g_look[1].u_select.s1_valid_reg,
+        g_look[1].u_select.out_valid_reg,
+        g_look[1].u_select.s2_lane_reg[WORD_W-1:0],
+        g_look[1].u_select.s6_range_sum_reg,
+        g_look[1].kth,
+        g_look[1].n,
+        g_look[1].kp,
+        g_look[1].sum,
+        g_look[1].u_select.u_split.s3_first_reg,
+        g_look[1].u_select.u_split.s3_candidate_reg[WORD_W-1:0]
+      },
+      {
+        g_look[0].u_select.s1_valid_reg,
+        g_look[0].u_select.out_valid_reg,
+        g_look[0].u_select.s2_lane_reg[WORD_W-1:0],
+        g_look[0].u_select.s6_range_sum_reg,
+        g_look[0].kth,
+        g_look[0].n,
+        g_look[0].kp,
+        g_look[0].sum,
+        g_look[0].u_select.u_split.s3_first_reg,
+        g_look[0].u_select.u_split.s3_candidate_reg[WORD_W-1:0]
+      }
+    }),
+    .os_look(os_look),
+    .column({
+      {col_reg[3], arm_a_mask_reg[3], arm_b_mask_reg[3]},
+      {col_reg[2], arm_a_mask_reg[2], arm_b_mask_reg[2]},
+      {col_reg[1], arm_a_mask_reg[1], arm_b_mask_reg[1]},
+      {col_reg[0], arm_a_mask_reg[0], arm_b_mask_reg[0]}
+    }),
+    .arms({
+      {g_look[3].arm_data_reg, g_look[3].arm_live_reg},
+      {g_look[2].arm_data_reg, g_look[2].arm_live_reg},
+      {g_look[1].arm_data_reg, g_look[1].arm_live_reg},
+      {g_look[0].arm_data_reg, g_look[0].arm_live_reg}
+    }),
+    .sorted({
+      g_look[3].doppler_sorted,
+      g_look[2].doppler_sorted,
+      g_look[1].doppler_sorted,
+      g_look[0].doppler_sorted
+    }),
+    .lanes({
+      g_look[3].u_select.s2_lane_reg[(MAX_T+1)*WORD_W-1:WORD_W],
+      g_look[2].u_select.s2_lane_reg[(MAX_T+1)*WORD_W-1:WORD_W],
+      g_look[1].u_select.s2_lane_reg[(MAX_T+1)*WORD_W-1:WORD_W],
+      g_look[0].u_select.s2_lane_reg[(MAX_T+1)*WORD_W-1:WORD_W]
+    }),
+    .split_words({
+      {
+        g_look[3].u_select.u_split.s3_seen_reg,
+        g_look[3].u_select.u_split.s3_any_reg,
+        g_look[3].u_select.u_split.s3_range_reg,
+        g_look[3].u_select.u_split.s3_doppler_reg,
+        g_look[3].u_select.u_split.s3_candidate_reg[(MAX_T+1)*WORD_W-1:WORD_W]
+      },
+      {
+        g_look[2].u_select.u_split.s3_seen_reg,
+        g_look[2].u_select.u_split.s3_any_reg,
+        g_look[2].u_select.u_split.s3_range_reg,
+        g_look[2].u_select.u_split.s3_doppler_reg,
+        g_look[2].u_select.u_split.s3_candidate_reg[(MAX_T+1)*WORD_W-1:WORD_W]
+      },
+      {
+        g_look[1].u_select.u_split.s3_seen_reg,
+        g_look[1].u_select.u_split.s3_any_reg,
+        g_look[1].u_select.u_split.s3_range_reg,
+        g_look[1].u_select.u_split.s3_doppler_reg,
+        g_look[1].u_select.u_split.s3_candidate_reg[(MAX_T+1)*WORD_W-1:WORD_W]
+      },
+      {
+        g_look[0].u_select.u_split.s3_seen_reg,
+        g_look[0].u_select.u_split.s3_any_reg,
+        g_look[0].u_select.u_split.s3_range_reg,
+        g_look[0].u_select.u_split.s3_doppler_reg,
+        g_look[0].u_select.u_split.s3_candidate_reg[(MAX_T+1)*WORD_W-1:WORD_W]
+      }
+    }),
+    .split_sums({
+      {
+        g_look[3].u_select.u_split.s4_sum_reg,
+        g_look[3].u_select.u_split.s5_sum_reg,
+        g_look[3].u_select.u_split.sum_reg,
+        g_look[3].u_select.u_split.carry_reg
+      },
+      {
+        g_look[2].u_select.u_split.s4_sum_reg,
+        g_look[2].u_select.u_split.s5_sum_reg,
+        g_look[2].u_select.u_split.sum_reg,
+        g_look[2].u_select.u_split.carry_reg
+      },
+      {
+        g_look[1].u_select.u_split.s4_sum_reg,
+        g_look[1].u_select.u_split.s5_sum_reg,
+        g_look[1].u_select.u_split.sum_reg,
+        g_look[1].u_select.u_split.carry_reg
+      },
+      {
+        g_look[0].u_select.u_split.s4_sum_reg,
+        g_look[0].u_select.u_split.s5_sum_reg,
+        g_look[0].u_select.u_split.sum_reg,
+        g_look[0].u_select.u_split.carry_reg
+      }
+    })
 );

@@ -4,7 +4,10 @@
 
 // Three-bit words, seven slots (Tr up to 2 with Gr up to 1 fills them) and
 // four Doppler words (Td up to 2) unless the proof sets them. CHECK picks the
-// properties: 1 the rank and counts, 2 the sum, 0 both.
+// properties: 1 the rank and counts, 2 the sum, 0 both. A job without
+// Doppler words (two_d_in low, fixed for the run) has a count of zero and a
+// held sort input, and the select's lanes past the first and the split's
+// Doppler side must then hold at constants while the range words answer.
 module anm_os_select_formal #(
     parameter int DATA_W = 3,
     parameter int SLOTS  = 7,
@@ -17,6 +20,7 @@ module anm_os_select_formal #(
 ) (
     input logic                        clk,
     input logic                        clear_in,
+    input logic                        two_d_in,
     input logic                        valid_in,
     input logic [           TAG_W-1:0] tag_in,
     input logic [           TAG_W-1:0] train_end_in,
@@ -82,6 +86,26 @@ module anm_os_select_formal #(
     end
   end
 
+  // Whether the job has Doppler words is fixed for the run. Without them
+  // the count is zero and the held arms give the sort the same keys.
+  logic                        two_d_reg;
+  logic [MAX_T*(DATA_W+1)-1:0] doppler_reg;
+  logic                        started_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_reg <= 1'b1;
+    two_d_reg   <= two_d_in;
+    doppler_reg <= doppler_in;
+  end
+
+  always_comb begin
+    if (started_reg) begin
+      assume (two_d_in == two_d_reg);
+      if (!two_d_in) assume (doppler_in == doppler_reg);
+    end
+    if (!two_d_in) assume (count_in == '0);
+  end
+
   // Design: the sort feeds the select two cycles after its input stage, as
   // in the full build
   logic [MAX_T*KEY_W-1:0] sorted;
@@ -113,6 +137,7 @@ module anm_os_select_formal #(
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (clear_in),
+      .two_d           (two_d_in),
       .in_valid        (valid_in),
       .in_tag          (tag_in),
       .in_n            (range_n + CNT_W'(count_in)),
@@ -268,6 +293,43 @@ module anm_os_select_formal #(
           assert (ref_kp <= at_most);
         end
       end
+    end
+  end
+
+  // Held Doppler side: the lanes past the first and the split's words and
+  // sums at zero a cycle on, its candidates past split 0 and Doppler words
+  // steady once the sort has passed the held keys
+  logic [SORT_STAGES+2:0] held_reg = '0;
+
+  always_ff @(posedge clk) begin
+    held_reg <= {held_reg[SORT_STAGES+1:0], started_reg && !two_d_in};
+  end
+
+  logic [MAX_T*DATA_W-1:0] candidate_was_reg;
+  logic [MAX_T*DATA_W-1:0] split_doppler_was_reg;
+
+  always_ff @(posedge clk) begin
+    candidate_was_reg     <= u_select.u_split.s3_candidate_reg[MAX_T*DATA_W+DATA_W-1:DATA_W];
+    split_doppler_was_reg <= u_select.u_split.s3_doppler_reg;
+  end
+
+  always_comb begin
+    if (held_reg[0]) begin
+      assert (u_select.s2_lane_reg[(MAX_T+1)*DATA_W-1:DATA_W] == '0);
+    end
+    if (held_reg[1]) begin
+      assert (u_select.u_split.s3_seen_reg == '0);
+      assert (!u_select.u_split.s3_any_reg);
+      assert (u_select.u_split.s3_range_reg == '0);
+      assert (u_select.u_split.s3_count_reg == '0);
+    end
+    if (held_reg[4]) begin
+      assert (u_select.u_split.sum_reg == '0);
+      assert (u_select.u_split.carry_reg == '0);
+    end
+    if (held_reg[SORT_STAGES+2]) begin
+      assert (u_select.u_split.s3_candidate_reg[MAX_T*DATA_W+DATA_W-1:DATA_W] == candidate_was_reg);
+      assert (u_select.u_split.s3_doppler_reg == split_doppler_was_reg);
     end
   end
 

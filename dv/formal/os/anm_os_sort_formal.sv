@@ -3,7 +3,7 @@
 module anm_os_sort_formal #(
     parameter int COUNT  = 16,
     parameter int KEY_W  = 1,
-    parameter int STAGES = 6
+    parameter int STAGES = 5
 ) (
     input logic                   clk,
     input logic [COUNT*KEY_W-1:0] keys_in

@@ -230,9 +230,15 @@ module tb_anm_os;
     end
   endtask
 
-  // The estimator only tells os whether to rank the Doppler words, so the
-  // jobs of each kind take its two codes in turn
+  // The estimator only tells os whether to rank at all and whether to rank
+  // the Doppler words, so the jobs of each kind take its two codes in turn.
+  // other_est, when set, gives a job one of the estimators that do not read
+  // os, whose bundles are not checked: os holds them, which the hold checks
+  // see, and the bound checker sees its paths hold.
   int jobs_started = 0;
+  int other_est = -1;
+  bit ranked_job = 1'b1;
+  int other_jobs = 0;
 
   // Blank flags per look and column, fixed for the job: none, every cell,
   // random, the first and last column, or one whole look
@@ -274,11 +280,15 @@ module tb_anm_os;
     sc_valid                = 1'b0;
     job_cfg                 = '0;
     job_cfg[`ANM_JOB_LOOKS] = 3'(looks);
-    if (two_d_in) begin
+    if (other_est >= 0) begin
+      job_cfg[`ANM_JOB_EST] = 4'(other_est);
+      other_jobs++;
+    end else if (two_d_in) begin
       job_cfg[`ANM_JOB_EST] = (jobs_started % 2 == 0) ? `ANM_EST_OS2D : `ANM_EST_CMLD2D;
     end else begin
       job_cfg[`ANM_JOB_EST] = (jobs_started % 2 == 0) ? `ANM_EST_OS : `ANM_EST_CMLD;
     end
+    ranked_job = (other_est < 0);
     jobs_started++;
     job_cfg[`ANM_JOB_RANGE]  = 10'(range_in);
     job_cfg[`ANM_JOB_TR]     = 6'(tr_in);
@@ -354,7 +364,7 @@ module tb_anm_os;
         sc_lead_blank[l] = (q < range_size) ? blank_map[l][q] : 1'($urandom());
       end
       drive_column(q - gr - tr + 1);
-      if (q >= gr + tr) begin
+      if (q >= gr + tr && ranked_job) begin
         expect_t e;
         e.due = cycle + LATENCY;
         e.looks = 3'(num_looks);
@@ -522,6 +532,16 @@ module tb_anm_os;
     run_job(1, 16, 4, 1, 5, 2, 1'b1, 1, -1, 2);
     drain();
 
+    // Jobs of the estimators that do not read os, CA, GO, SO, WCA and CC,
+    // between ranked ones, which must start from clean windows
+    for (int job = 0; job < 10; job++) begin
+      gap_percent = (job % 2 == 0) ? 0 : 20;
+      other_est   = job % 5;
+      random_job($urandom_range(1, 2), job % 2 == 1);
+      other_est = -1;
+      random_job(1, job % 3 == 0);
+    end
+
     // Rows abandoned mid-way, followed by a new row and by a cleared job
     gap_percent = 10;
     start_job(4, 50, 12, 2, 7, 1'b1, 6);
@@ -549,9 +569,10 @@ module tb_anm_os;
     run_job(4, 64, 20, 3, 40, 2);
     drain();
 
-    $display("%0d bundles and %0d hold checks", bundles, hold_checks);
+    $display("%0d bundles and %0d hold checks, %0d jobs that do not rank", bundles, hold_checks,
+             other_jobs);
     $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0 || bundles == 0) $fatal(1, "tb_anm_os failed");
+    if (failed != 0 || bundles == 0 || other_jobs == 0) $fatal(1, "tb_anm_os failed");
     $finish;
   end
 
