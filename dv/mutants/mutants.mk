@@ -120,3 +120,8 @@ mutants-ci:
 # Rewrites order.tsv from runs of every case of every row
 mutants-measure:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --measure
+
+# Hold assertions, each against a copy with its enable removed (release)
+.PHONY: hold-faults
+hold-faults:
+	$(PYTHON) dv/mutants/holds.py --jobs $(MUTANT_JOBS) --limit $(MUTANT_LIMIT)

@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Show that every hold assertion fails once its enable is removed.
+
+Each row of holds.tsv is a deliberate test bug: it takes the job or step
+enable out of the one line that holds a datapath, in a copy of the tree, and
+runs one top-level case whose job does not use that path, or the unit's
+testbench. A row passes only when the test passes on this tree, fails on the
+copy, and the copy's log carries the row's assertion message. A copy that does not build, a run past
+the time limit or a failure with another message fails the row.
+"""
+
+import argparse
+import csv
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from run import apply, build_error, generate_cases, make_copy, shared_cases, tracked_files  # noqa: E402
+
+
+def run_test(root: Path, test: str, limit: int):
+    """Run a top-level case, or a unit testbench named test-UNIT, in root.
+
+    Returns (passed, log text), or None on a time-out.
+    """
+    target = test if test.startswith("test-") else f"top-{test}"
+    try:
+        run = subprocess.run(["make", "--no-print-directory", target, *shared_cases()],
+                             cwd=root, capture_output=True, text=True, errors="replace",
+                             timeout=limit)
+    except subprocess.TimeoutExpired:
+        return None
+    if test.startswith("test-"):
+        return run.returncode == 0, run.stdout + run.stderr
+    result = root / "build/top" / test / "result"
+    log = root / "build/top" / test / "sim.log"
+    passed = result.exists() and result.read_text().strip() == "pass"
+    return passed, log.read_text(errors="replace") if log.exists() else ""
+
+
+def run_row(row, files, work: Path, limit: int):
+    root = work / row["id"]
+    make_copy(root, files)
+    if not apply(root, row):
+        return row["id"], "line-gone"
+    if build_error(root):
+        return row["id"], "build-error"
+    outcome = run_test(root, row["test"], limit)
+    shutil.rmtree(root / "build" / "sim-cache", ignore_errors=True)
+    if outcome is None:
+        return row["id"], "timeout"
+    passed, log = outcome
+    if passed:
+        return row["id"], "not-caught"
+    if row["message"] not in log:
+        return row["id"], "other-failure"
+    return row["id"], "caught"
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/holds.tsv")
+    parser.add_argument("--ids", default="", help="only these rows, comma separated")
+    parser.add_argument("--work", default="build/holds")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per run")
+    args = parser.parse_args()
+
+    with open(args.table) as handle:
+        rows = [row for row in csv.DictReader(handle, delimiter="\t")]
+    if args.ids:
+        wanted = set(filter(None, re.split(r"[,\s]+", args.ids)))
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        print("no hold rows selected")
+        return 1
+
+    names = sorted({row["test"] for row in rows})
+    if not generate_cases([name for name in names if not name.startswith("test-")], args.jobs):
+        print("0 passed, 1 failed")
+        return 1
+
+    # Every case must pass on the tree itself, or a failure on a copy says nothing
+    here = Path(".").resolve()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        clean = dict(zip(names, pool.map(lambda name: run_test(here, name, args.limit), names)))
+    broken = [name for name, outcome in clean.items() if outcome is None or not outcome[0]]
+    for name in broken:
+        print(f"{name} does not pass on this tree")
+    if broken:
+        print("0 passed, 1 failed")
+        return 1
+
+    files = tracked_files()
+    work = Path(args.work)
+    work.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = sorted(pool.map(lambda row: run_row(row, files, work, args.limit), rows))
+
+    by_id = {row["id"]: row for row in rows}
+    failed = 0
+    for ident, status in results:
+        row = by_id[ident]
+        print(f"{ident}\t{row['unit']}\t{row['test']}\t{status}")
+        if status != "caught":
+            failed += 1
+    print(f"{len(rows) - failed} of {len(rows)} hold assertions caught their removed enable")
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
