@@ -213,17 +213,30 @@ module anm_dres_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pass_on_reg && !dr_frame_end |-> !idle)
   else $error("resolve unit idle before its frame end");
 
-  // Looks the job does not resolve keep their products and predictions
+  // Looks the job does not resolve keep their products and predictions. The
+  // previous values and the look flags are kept here, with the reset of the
+  // cycle before, so that a product loaded before the reset ended (from the
+  // unknown start state) is never compared.
   for (genvar l = 0; l < LOOKS; l++) begin : g_look_held
-    wire [PROD_W-1:0] prod = look_prod[l];
-    wire [ POS_W-1:0] predict = look_predict[l];
+    wire  [PROD_W-1:0] prod = look_prod[l];
+    wire  [ POS_W-1:0] predict = look_predict[l];
+    logic [PROD_W-1:0] prod_before_reg;
+    logic [ POS_W-1:0] predict_before_reg;
+    logic              off_before_reg;
+
+    always_ff @(posedge clk) begin
+      prod_before_reg    <= prod;
+      predict_before_reg <= predict;
+      off_before_reg     <= rst_n && !look_on[l];
+    end
 
     a_unused_prod_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !look_on[l] |=> $stable(prod))
+    assert property (@(posedge clk) disable iff (!rst_n) off_before_reg |-> prod == prod_before_reg)
     else $error("dres: product of look %0d changed in a job without it", l + 1);
 
     a_unused_predict_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !look_on[l] |=> $stable(predict))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        off_before_reg |-> predict == predict_before_reg)
     else $error("dres: prediction of look %0d changed in a job without it", l + 1);
   end
 
