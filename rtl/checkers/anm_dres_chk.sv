@@ -231,12 +231,12 @@ module anm_dres_chk #(
     end
 
     a_unused_prod_held :
-    assert property (@(posedge clk) disable iff (!rst_n) off_before_reg |-> prod == prod_before_reg)
+    assert property (@(posedge clk) disable iff (!rst_n) off_before_reg |-> prod === prod_before_reg)
     else $error("dres: product of look %0d changed in a job without it", l + 1);
 
     a_unused_predict_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        off_before_reg |-> predict == predict_before_reg)
+        off_before_reg |-> predict === predict_before_reg)
     else $error("dres: prediction of look %0d changed in a job without it", l + 1);
   end
 
