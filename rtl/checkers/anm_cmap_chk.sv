@@ -504,18 +504,43 @@ module anm_cmap_chk (
 
   // Held paths. A job that does not write the map holds the cells at the
   // update's input, and one without clutter tests holds the tests' operands.
-  // Each register loads on the edge after the setting it obeys, hence the
-  // one-cycle implication. Looks beyond L load zero or hold, so a register
-  // held from an earlier job, or unknown from the start, may drop to zero
-  // once.
+  // Each register loads on the edge after the setting it obeys, so the values
+  // and settings of the cycle before are kept here. Those of a reset cycle
+  // never count, because a register may load from the unknown start state
+  // before the reset has cleared the job settings. Looks beyond L load zero
+  // or hold, so a register held from an earlier job may drop to zero once.
+  logic [`ANM_MAX_LOOKS*CutW-1:0] cell_cut_before_reg;
+  logic [`ANM_MAX_LOOKS-1:0] cell_blank_before_reg;
+  logic [`ANM_MAX_LOOKS*CutW-1:0] test_cut_before_reg;
+  logic [`ANM_MAX_LOOKS*WordW-1:0] test_word_before_reg;
+  logic [`ANM_MAX_LOOKS*WordW-1:0] hold_word_before_reg;
+  logic no_writes_before_reg;
+  logic no_tests_before_reg;
+  logic [`ANM_MAX_LOOKS-1:0] look_off_before_reg;
+
+  always_ff @(posedge clk) begin
+    cell_cut_before_reg   <= cell_cut;
+    cell_blank_before_reg <= cell_blank;
+    test_cut_before_reg   <= hold_test_cut;
+    test_word_before_reg  <= test_word;
+    hold_word_before_reg  <= hold_test_word;
+    no_writes_before_reg  <= rst_n && !writes && !job_clear;
+    no_tests_before_reg   <= rst_n && !tests;
+    for (int g = 0; g < `ANM_MAX_LOOKS; g++) begin
+      look_off_before_reg[g] <= rst_n && g >= looks && !job_clear;
+    end
+  end
+
   a_cell_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !writes && !job_clear |=> $stable({cell_cut, cell_blank}))
+      no_writes_before_reg |->
+      {cell_cut, cell_blank} === {cell_cut_before_reg, cell_blank_before_reg})
   else $error("cmap: cell operands moved in a job that does not write the map");
 
   a_test_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !tests |=> $stable({hold_test_cut, hold_test_word}))
+      no_tests_before_reg |->
+      {hold_test_cut, hold_test_word} === {test_cut_before_reg, hold_word_before_reg})
   else $error("cmap: clutter test operands moved in a job without clutter tests");
 
   for (genvar g = 0; g < Looks; g++) begin : g_look_hold
@@ -527,12 +552,12 @@ module anm_cmap_chk (
 
     a_look_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        g >= looks && !job_clear |=>
-        (cut_of_look === $past(cut_of_look) || cut_of_look == '0) &&
-        (blank_of_look === $past(blank_of_look) || !blank_of_look) &&
-        (test_cut_of_look === $past(test_cut_of_look) || test_cut_of_look == '0) &&
-        (word_of_look === $past(word_of_look) || word_of_look == '0) &&
-        (test_word_of_look === $past(test_word_of_look) || test_word_of_look == '0))
+        look_off_before_reg[g] |->
+        (cut_of_look === cell_cut_before_reg[g*CutW+:CutW] || cut_of_look == '0) &&
+        (blank_of_look === cell_blank_before_reg[g] || !blank_of_look) &&
+        (test_cut_of_look === test_cut_before_reg[g*CutW+:CutW] || test_cut_of_look == '0) &&
+        (word_of_look === test_word_before_reg[g*WordW+:WordW] || word_of_look == '0) &&
+        (test_word_of_look === hold_word_before_reg[g*WordW+:WordW] || test_word_of_look == '0))
     else $error("cmap: operands of look %0d moved beyond the job's looks", g);
   end
 

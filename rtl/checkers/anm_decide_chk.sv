@@ -234,7 +234,7 @@ module anm_decide_chk #(
 
   // Held datapaths. The job settings are taken at job_clear as the unit takes
   // them, and a register loaded on one edge was enabled by the settings of
-  // the cycle before, hence the $past on each condition.
+  // the cycle before.
   logic [`ANM_EST_W-1:0] held_est_reg;
   logic [`ANM_NLOOK_W-1:0] held_looks_reg;
   logic held_pooled_reg;
@@ -262,71 +262,94 @@ module anm_decide_chk #(
   assign os_job = (held_est_reg == `ANM_EST_OS) || (held_est_reg == `ANM_EST_CMLD) ||
       (held_est_reg == `ANM_EST_OS2D) || (held_est_reg == `ANM_EST_CMLD2D);
 
+  // Values and settings of the cycle before, none of them from a reset cycle,
+  // in which a register may load from the unknown start state
+  logic [  `ANM_MAX_LOOKS*CROSS_W-1:0] cross_before_reg;
+  logic [ `ANM_MAX_LOOKS*HALVES_W-1:0] go_so_before_reg;
+  logic [ `ANM_MAX_LOOKS*HALVES_W-1:0] weighted_before_reg;
+  logic [     `ANM_MAX_LOOKS*CC_W-1:0] cc_before_reg;
+  logic [     `ANM_MAX_LOOKS*OS_W-1:0] os_before_reg;
+  logic [`ANM_MAX_LOOKS*LOOK_IN_W-1:0] look_before_reg;
+  logic [                  POOL_W-1:0] pool_before_reg;
+  logic no_go_so_before_reg;
+  logic no_weighted_before_reg;
+  logic no_cc_before_reg;
+  logic no_os_before_reg;
+  logic no_pooled_before_reg;
+  logic [`ANM_MAX_LOOKS-1:0] idle_look_before_reg;
+
+  always_ff @(posedge clk) begin
+    cross_before_reg       <= cross_operands;
+    go_so_before_reg       <= go_so_halves;
+    weighted_before_reg    <= weighted_halves;
+    cc_before_reg          <= cc_operands;
+    os_before_reg          <= os_operands;
+    look_before_reg        <= look_operands;
+    pool_before_reg        <= pool_operands;
+    no_go_so_before_reg    <= rst_n && !go_so_job;
+    no_weighted_before_reg <= rst_n && !weighted_job;
+    no_cc_before_reg       <= rst_n && !cc_job;
+    no_os_before_reg       <= rst_n && !os_job;
+    no_pooled_before_reg   <= rst_n && !held_pooled_reg;
+    for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
+      idle_look_before_reg[l] <= rst_n && l >= int'(held_looks_reg);
+    end
+  end
+
   for (genvar l = 0; l < `ANM_MAX_LOOKS; l++) begin : g_held
     a_hold_go_so :
-    assert property (@(posedge clk) disable iff (!rst_n) !$past(
-        go_so_job
-    ) |-> $stable(
-        cross_operands[l*CROSS_W+:CROSS_W]
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        no_go_so_before_reg |->
+        cross_operands[l*CROSS_W+:CROSS_W] === cross_before_reg[l*CROSS_W+:CROSS_W])
     else $error("decide: cross product operands moved outside GO and SO");
 
     a_hold_go_so_halves :
-    assert property (@(posedge clk) disable iff (!rst_n) !$past(
-        go_so_job
-    ) |-> $stable(
-        go_so_halves[l*HALVES_W+:HALVES_W]
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        no_go_so_before_reg |->
+        go_so_halves[l*HALVES_W+:HALVES_W] === go_so_before_reg[l*HALVES_W+:HALVES_W])
     else $error("decide: GO and SO halves moved outside GO and SO");
 
     a_hold_weighted :
-    assert property (@(posedge clk) disable iff (!rst_n) !$past(
-        weighted_job
-    ) |-> $stable(
-        weighted_halves[l*HALVES_W+:HALVES_W]
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        no_weighted_before_reg |->
+        weighted_halves[l*HALVES_W+:HALVES_W] === weighted_before_reg[l*HALVES_W+:HALVES_W])
     else $error("decide: weighted halves moved outside WCA");
 
     a_hold_cc :
-    assert property (@(posedge clk) disable iff (!rst_n) !$past(
-        cc_job
-    ) |-> $stable(
-        cc_operands[l*CC_W+:CC_W]
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        no_cc_before_reg |-> cc_operands[l*CC_W+:CC_W] === cc_before_reg[l*CC_W+:CC_W])
     else $error("decide: CC sums moved outside CC");
 
     a_hold_os :
-    assert property (@(posedge clk) disable iff (!rst_n) !$past(
-        os_job
-    ) |-> $stable(
-        os_operands[l*OS_W+:OS_W]
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        no_os_before_reg |-> os_operands[l*OS_W+:OS_W] === os_before_reg[l*OS_W+:OS_W])
     else $error("decide: os fields moved outside the OS and CMLD estimators");
 
     // The window sums of a look at or above L are zero from winsum, which
     // takes the new look count in the cycle after job_clear, so the first
     // registers settle three cycles after it
     a_hold_idle_look :
-    assert property (@(posedge clk) disable iff (!rst_n) age_reg >= 5'd3 && l >= int'($past(
-        held_looks_reg
-    )) |-> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        age_reg >= 5'd3 && idle_look_before_reg[l] |->
         {
           look_operands[l*LOOK_IN_W+:LOOK_IN_W],
           cross_operands[l*CROSS_W+:CROSS_W],
           weighted_halves[l*HALVES_W+:HALVES_W],
           cc_operands[l*CC_W+:CC_W],
           os_operands[l*OS_W+:OS_W]
-        }
-    ))
+        } === {
+          look_before_reg[l*LOOK_IN_W+:LOOK_IN_W],
+          cross_before_reg[l*CROSS_W+:CROSS_W],
+          weighted_before_reg[l*HALVES_W+:HALVES_W],
+          cc_before_reg[l*CC_W+:CC_W],
+          os_before_reg[l*OS_W+:OS_W]
+        })
     else $error("decide: a look at or above L moved its estimate operands");
   end
 
   a_hold_pooled :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      held_pooled_reg
-  ) |-> $stable(
-      pool_operands
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      no_pooled_before_reg |-> pool_operands === pool_before_reg)
   else $error("decide: pooled sums moved outside a pooled job");
 
 endmodule

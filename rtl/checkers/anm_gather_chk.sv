@@ -214,10 +214,22 @@ module anm_gather_chk (
   else $error("gather stagger fields set outside stagger mode");
 
   // The matched cells of the issuer stay put outside stagger jobs
+  logic [`ANM_MAX_LOOKS-2:0] matched_before_reg;
+  logic [(`ANM_MAX_LOOKS-1)*`ANM_MATCH_D_W-1:0] match_d_before_reg;
+  logic [(`ANM_MAX_LOOKS-1)*`ANM_STEP_W-1:0] match_step_before_reg;
+  logic normal_before_reg;
+
+  always_ff @(posedge clk) begin
+    matched_before_reg    <= iss_matched;
+    match_d_before_reg    <= iss_match_d;
+    match_step_before_reg <= iss_match_step;
+    normal_before_reg     <= rst_n && !stagger;
+  end
+
   a_match_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !stagger |=> $stable(
-      {iss_matched, iss_match_d, iss_match_step}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      normal_before_reg |-> {iss_matched, iss_match_d, iss_match_step} ===
+      {matched_before_reg, match_d_before_reg, match_step_before_reg})
   else $error("gather: matched cell fields changed outside stagger mode");
 
   c_record_stagger :

@@ -182,16 +182,28 @@ module anm_intf_chk #(
   else $error("idle with mask writes outstanding");
 
   // Held paths. Only Absolute jobs compute Nf*D, and a job without blanking
-  // never starts a read-modify-write of the column sums.
+  // never starts a read-modify-write of the column sums. The values and
+  // settings of the cycle before are kept here, none of them from a reset
+  // cycle.
+  logic [      8*`ANM_IF_SUM_W+7:0] floors_before_reg;
+  logic [`ANM_WORD_W+`ANM_LOOK_W:0] rmw_before_reg;
+  logic not_absolute_before_reg;
+  logic off_before_reg;
+
+  always_ff @(posedge clk) begin
+    floors_before_reg       <= floors;
+    rmw_before_reg          <= rmw_operands;
+    not_absolute_before_reg <= rst_n && mode != `ANM_IF_ABSOLUTE && !job_clear;
+    off_before_reg          <= rst_n && !active;
+  end
+
   a_floor_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mode != `ANM_IF_ABSOLUTE && !job_clear |=> $stable(
-      floors
-  ))
+      not_absolute_before_reg |-> floors === floors_before_reg)
   else $error("intf: floor moved in a job that is not Absolute");
 
   a_sum_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !active |=> $stable(rmw_operands))
+  assert property (@(posedge clk) disable iff (!rst_n) off_before_reg |-> rmw_operands === rmw_before_reg)
   else $error("intf: column sum operands moved in a job without blanking");
 
   // Cover points
@@ -274,8 +286,16 @@ module anm_intf_test_chk (
 
   localparam int ZW = `ANM_IF_SUM_W + 1;
 
+  logic [(`ANM_MAX_LOOKS+2)*`ANM_IF_SUM_W-1:0] sums_before_reg;
+  logic no_column_before_reg;
+
+  always_ff @(posedge clk) begin
+    sums_before_reg      <= sums;
+    no_column_before_reg <= rst_n && !col_valid;
+  end
+
   a_column_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !col_valid |=> $stable(sums))
+  assert property (@(posedge clk) disable iff (!rst_n) no_column_before_reg |-> sums === sums_before_reg)
   else $error("intf: column test sums moved without a column");
 
   for (genvar g = 0; g < `ANM_MAX_LOOKS; g++) begin : g_look_hold
