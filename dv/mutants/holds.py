@@ -4,7 +4,8 @@
 Each row of holds.tsv is a deliberate test bug: it takes the job or step
 enable out of the one line that holds a datapath, in a copy of the tree, and
 runs one top-level case whose job does not use that path, or the unit's
-testbench. A row passes only when the test passes on this tree, fails on the
+testbench. A case named vlt:NAME runs under Verilator from its random start
+state rather than in the simulator from unknown state. A row passes only when the test passes on this tree, fails on the
 copy, and the copy's log carries the row's assertion message. A copy that does not build, a run past
 the time limit or a failure with another message fails the row.
 """
@@ -22,12 +23,27 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run import apply, build_error, generate_cases, make_copy, shared_cases, tracked_files  # noqa: E402
 
 
+VERILATOR = "vlt:"
+
+
+def case_name(test: str) -> str:
+    return test[len(VERILATOR):] if test.startswith(VERILATOR) else test
+
+
 def run_test(root: Path, test: str, limit: int):
     """Run a top-level case, or a unit testbench named test-UNIT, in root.
 
     Returns (passed, log text), or None on a time-out.
     """
-    target = test if test.startswith("test-") else f"top-{test}"
+    if test.startswith("test-"):
+        target = test
+    elif test.startswith(VERILATOR):
+        name = test[len(VERILATOR):]
+        target = f"build/top-verilator/runs/{name}/result"
+        run_dir = root / "build/top-verilator/runs" / name
+    else:
+        target = f"top-{test}"
+        run_dir = root / "build/top" / test
     try:
         run = subprocess.run(["make", "--no-print-directory", target, *shared_cases()],
                              cwd=root, capture_output=True, text=True, errors="replace",
@@ -36,8 +52,8 @@ def run_test(root: Path, test: str, limit: int):
         return None
     if test.startswith("test-"):
         return run.returncode == 0, run.stdout + run.stderr
-    result = root / "build/top" / test / "result"
-    log = root / "build/top" / test / "sim.log"
+    result = run_dir / "result"
+    log = run_dir / "sim.log"
     passed = result.exists() and result.read_text().strip() == "pass"
     return passed, log.read_text(errors="replace") if log.exists() else ""
 
@@ -80,7 +96,8 @@ def main() -> int:
         return 1
 
     names = sorted({row["test"] for row in rows})
-    if not generate_cases([name for name in names if not name.startswith("test-")], args.jobs):
+    if not generate_cases(sorted({case_name(name) for name in names if not name.startswith("test-")}),
+                          args.jobs):
         print("0 passed, 1 failed")
         return 1
 
