@@ -97,7 +97,8 @@ is written by read-modify-write, which costs nothing because no scan reads it.
 
 From the rowbuf read to gather's detection queue the pipeline has no internal
 stall. Each cell moves as one valid bundle through winsum and os (which present
-it exactly ``ANM_CELL_LATENCY`` cycles after the scan step), decide and peak.
+it exactly ``ANM_CELL_LATENCY`` cycles after the scan step, os only in jobs that
+read it), decide and peak.
 Units that need side data, such as peak's neighbourhood powers and the SNR
 sums, carry it along at fixed latency.
 
@@ -121,14 +122,16 @@ sum count only training cells inside the map, never guard, CUT or void entries.
 The os unit
 ===========
 
-os hands decide, for every CUT and look, the k'-th smallest training word, the
-sum of the k' smallest, n and k'. The range words stay in the sorted window
-above. OS2D and CMLD2D (codes 7 and 8) also rank the 2*Td Doppler words of the
-CUT column. We do not insert those into the window. A sorting network orders
-them on their own, and the k'-th smallest of the union follows from testing
-every way of splitting k' between the two sorted lists at once. For the other
-codes the Doppler count T is 0, and the same datapath gives OS and CMLD bit for
-bit, so all four estimators share one path.
+In OS, CMLD, OS2D and CMLD2D jobs, os hands decide, for every CUT and every
+look below L, the k'-th smallest training word, the sum of the k' smallest, n
+and k'. Other jobs and looks leave it still (see Holding unused datapaths).
+The range words stay in the sorted window above. OS2D and CMLD2D (codes 7
+and 8) also rank the 2*Td Doppler words of the CUT column. We do not insert
+those into the window. A sorting network orders them on their own, and the
+k'-th smallest of the union follows from testing every way of splitting k'
+between the two sorted lists at once. For the other codes the Doppler count T
+is 0, and the same datapath gives OS and CMLD bit for bit, so all four
+estimators share one path.
 
 Doppler arms
 ------------
@@ -141,13 +144,17 @@ moves by one slot a row. ``anm_os_arms`` finds the first slot of each run as
 five-level barrel shifter, so arm A lands in lanes 0 to 7 and arm B in lanes 8
 to 15. The mask bit travels with its slot and becomes the lane's live flag, so
 lanes at and above Td are dead, and guard, CUT and other rows are never read.
-One rotator serves all four looks, because a slot word holds every look of the
-cell.
+Each look has its own column register and rotator, so that a look at or above
+L can hold its Doppler path while the others run.
 
-A step reads column r+1, but its CUT is r. We register the lanes on
-``sc_valid``, so during the step for CUT r the register still holds column r,
-and the sorting network reads it in that cycle. The register loads only on
-``sc_valid``, so gaps between steps do no harm.
+A step reads column r+1, but its CUT is r. Each look registers its words of the
+column on ``sc_valid``, with the two arm masks, so during the step for CUT r
+the register still holds column r. The rotator works on it in that cycle, and
+the lane register behind the rotator loads every cycle. The column register
+takes only the slots of the two arms, because the other slots give dead lanes
+whose words are never read. It loads only on ``sc_valid`` and only in OS2D and
+CMLD2D jobs with Td above 0 (``look_doppler_reg``), so gaps between steps do
+no harm and other jobs leave the whole Doppler path still.
 
 Sorting network
 ---------------
@@ -155,12 +162,13 @@ Sorting network
 ``anm_os_sort``, one per look, is Batcher's odd-even merge sort of the 16
 lanes. A key is ``{~live, word}``, 33 bits, so a dead lane sorts above every
 word, saturated words included, and the first 2*Td keys out are the live words
-in order. The 63 compare-and-swaps sit in 10 layers, spread over 6 register
-stages with at most two layers a stage. The compare is written as a tree of
-4-bit groups, because synthesis mapped a plain compare to a ripple chain that
-left no room for two layers in a cycle. The network runs every cycle without a
-valid of its own, and its output reaches the split in the same cycle as the
-range lanes.
+in order. The 63 compare-and-swaps sit in 10 layers, two in each of 5 register
+stages. The compare is written as a tree of 4-bit groups, because synthesis
+mapped a plain compare to a ripple chain that left no room for two layers in a
+cycle. The network has no valid of its own and takes the lane register every
+cycle. In a job without Doppler words the column register holds, so the lane
+register and the network keep their values too. The network's output reaches
+the split in the same cycle as the range lanes.
 
 Select and split
 ----------------
@@ -201,6 +209,9 @@ pairs, stage 5 adds two more levels, and stage 6 leaves a sum and a carry word.
 Select stage 7 joins them to the range sum in a 3:2 compressor and one 39-bit
 add, and holds the result until the next CUT. With T = 0 only split 0 is
 possible, lane 0 is R_k', the tree limit is k' and the split adds nothing.
+Such a job also drives the select's ``two_d`` input low. Lanes 1 to 16 then
+stay at zero and the split's tests against Doppler words see constants, so
+only the range side and split 0 switch.
 
 As an example, take the edge cell of the specification (Tr = 6, Td = 2, K = 12
 at r = 0) with range words 5, 9, 12, 20, 31 and 40 and sorted Doppler words 7,
@@ -219,16 +230,16 @@ Each row is the work of one cycle, registered at its end.
 =========  ===============================================  ==============================
 Cycle      Range path                                       Doppler path
 =========  ===============================================  ==============================
-0          Entry 1: scan inputs                             Lanes of column r+1 loaded,
-                                                            sort stage 1 on column r
-1          Entry 2: CUT distances from the arm ends         Sort stage 2
-2          Entry 3: n, nr and table index, and the          Sort stage 3
+0          Entry 1: scan inputs                             Column r+1 registered, arms
+                                                            of column r rotated
+1          Entry 2: CUT distances from the arm ends         Sort stage 1
+2          Entry 3: n, nr and table index, and the          Sort stage 2
            window takes the step
-3          Entry 4: k' lookup, and the window applies the   Sort stage 4
+3          Entry 4: k' lookup, and the window applies the   Sort stage 3
            step
-4          Select 1: training entries, ranks,               Sort stage 5
+4          Select 1: training entries, ranks,               Sort stage 4
            max(k'-T, 0)
-5          Select 2: 17 lanes, tree mask                    Sort stage 6
+5          Select 2: 17 lanes, tree mask                    Sort stage 5
 6          Select 3: tree levels 1 and 2                    Split 3: keys, 17 tests,
                                                             lowest right split
 7          Select 4: tree levels 3 and 4                    Split 4: k'-th word, 32 masked
@@ -242,16 +253,27 @@ Cycle      Range path                                       Doppler path
 
 The bundle still leaves ``ANM_CELL_LATENCY`` = 16 cycles after the step, in the
 same cycle as winsum's, so decide's alignment did not change. The select grew
-from 6 to 7 stages and the sort takes 6, but in release 1.1 the narrow lead
+from 6 to 7 stages and the Doppler path takes 6 cycles ahead of the split (the
+rotation and five sort stages), but in release 1.1 the narrow lead
 stream waited four stages ahead of the window. We moved that wait to the
 output, because each cycle between the step and the split would cost a
 register of 4 x 16 x 33 bits on the Doppler path. The window now takes its step
 straight from entry stage 2 and the output delay is 5 stages, which leaves the
 select room for more stages before the latency would have to change.
 
+Up to release 2.0.1 a shared rotator fed one lane register, loaded on
+``sc_valid``, and the sort spread its 10 layers over 6 stages. To hold the
+Doppler path at its head we moved the register ahead of the rotator and gave
+each look its own, so the rotation now takes a cycle of its own between the
+column register and the lane register. The sort gave up one stage for it and
+now packs exactly two layers in each of five. The Doppler words still reach
+split stage 3 in cycle 6, so the select, the output delay and the latency of
+the unit are unchanged.
+
 In unit synthesis at full size (``make synth-unit UNIT=anm_os``, MAX_TR = 32,
-four looks) os grew from about 152,000 cells to about 393,000. The 17-lane
-pick, 17 lanes over 73 slots of 32 bits in each look, is its largest part.
+four looks) the 2D estimators grew os from about 152,000 cells to about
+393,000. The 17-lane pick, 17 lanes over 73 slots of 32 bits in each look, is
+its largest part.
 ``make pnr`` lays os out at MAX_TR = 4. The arms, the sorting networks and the
 split do not depend on MAX_TR and are laid out at full size there, but the
 window and the lane pick are full size in synthesis only.
@@ -349,9 +371,10 @@ queue. integ releases at most five words back to back after a stall and then
 one every 24 cycles at best, so the queue never fills, and the checker asserts
 it. The tests read one column a cycle with all looks at once, which Cross mode
 needs anyway for the minimum over the other looks, and run on four copies of
-cmap's multiply-compare. The Absolute side NF*D is built by shift and add in the
-first cycles of the job. From the last word of pass 1 to the end of the tests
-takes R+14 cycles with an empty queue and at most R+26. The mask is written as
+cmap's multiply-compare. In an Absolute job the side NF*D is built by shift and
+add in the first cycles of the job, and the other modes leave it at zero. From
+the last word of pass 1 to the end of the tests takes R+14 cycles with an
+empty queue and at most R+26. The mask is written as
 one two-beat request a look through a fourth source of axi_wr, with error
 source 6.
 
@@ -710,6 +733,156 @@ intf, regs        blank_count      Blanked pairs, sampled at job end
 ================  ===============  =================================================
 
 
+Holding unused datapaths
+========================
+
+A job reads only part of the datapath: one estimator, the looks below L, one
+clutter and one interference mode, and the per-look rows only in stagger mode.
+The registers at the head of each path that a job can leave unread load only on
+the steps that read them, so the logic behind them sees steady inputs and does
+not switch. No clock is gated. A hold is a load enable on an ordinary register,
+or, where an enable would sit right in front of a multiplier and slow it, a
+select that loads zero.
+
+Every enable is either a bit that the unit registers from ``job_cfg`` at
+``job_clear``, and so is static for the job, or the valid of the step, column
+or record itself. None depends on a result of the path it holds, and no job
+reads a path while it holds it, so results, latencies, rates and cycle bounds
+are the same as without the holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 22 28
+
+   * - Unit
+     - Held path
+     - Enable
+     - Loads in
+   * - os
+     - Per-look stage-1 lead registers, blank history, stage-3 and stage-4
+       registers, window step and the select's ``in_valid``
+     - ``look_rank_reg`` (``rank_reg`` for the shared step valid)
+     - Steps of OS, CMLD, OS2D and CMLD2D jobs, looks below L
+   * - os
+     - Per-look Doppler column and arm-mask registers, select lanes 1 to 16
+       and the split's tests against Doppler words
+     - ``look_doppler_reg``, which is ``two_d`` in the select and split
+     - Steps of OS2D and CMLD2D jobs with Td above 0, looks below L
+   * - winsum
+     - Censor keep bits, and with them the censored sums and counts
+     - ``censor_used_reg`` (``censor_block`` ORed into the words)
+     - CC jobs
+   * - winsum
+     - ``ws_lp_prev``, ``ws_lp_cur``, ``ws_lp_next`` and the words written
+       into the raw delay
+     - ``lp_load`` (``stagger_reg``)
+     - Stagger jobs
+   * - decide
+     - Own operand registers of the GO and SO cross products, the WCA halves,
+       the CC sums and the os fields
+     - ``cross_load``, ``weighted_load``, ``cc_load``, ``os_load``, each
+       with ``look_load`` (``ws_valid`` of a look below L)
+     - Valid cells of a job whose estimator reads them
+   * - decide
+     - Halves after the CA sum
+     - ``halves_pass_load``
+     - GO and SO jobs
+   * - decide
+     - Pooled pair sums and test, pooled threshold read and its register
+     - ``pool_load``, ``pool_ram_read``
+     - Pooled jobs
+   * - cmap
+     - Cell CUTs and blanks at the update input, cleared at ``job_clear``
+     - ``cell_load`` (``writes_reg``)
+     - Init, Learn, Detect and Alone jobs
+   * - cmap
+     - The clutter tests' own copies of the CUTs and map words, zero
+       otherwise
+     - ``test_load`` (``tests_reg``)
+     - Detect and Alone jobs
+   * - intf
+     - Column test sums and pair minima
+     - ``sum_load`` (``col_valid``)
+     - Columns under test
+   * - intf
+     - Absolute floor NF*D, zero otherwise
+     - ``floor_bits_reg``
+     - Absolute jobs
+   * - intf
+     - Z of each look, zero otherwise
+     - ``z_load`` (``look_used``)
+     - Looks below L
+   * - dres
+     - r x rho products and predictions of each look
+     - ``look_on_reg`` (``look_on`` in ``anm_dres_match``)
+     - Looks below L
+   * - gather
+     - Matched-cell fields of a record
+     - ``start`` with ``stagger_reg``
+     - Stagger jobs
+
+A held path has to look to the next job that reads it as it would after a
+reset. The os windows take no step while they hold, and ``job_clear`` marks
+every slot empty and drops the pending step, so a window that held through
+earlier jobs starts the next ranked job empty. The words left in its slots are
+never live, and the first step of each row restarts the window and the blank
+history in any case. The Doppler column registers are not cleared. Every CUT
+sorts the column loaded by the step before it in the same row, and Tr is at
+least 1, so a column from an earlier job never reaches a split.
+
+In winsum, ``job_clear`` clears ``ws_lp_prev``, ``ws_lp_cur`` and
+``ws_lp_next`` to zero, and they stay zero through a job without stagger. A
+stagger job loads them every cycle from the cycle after the clear, with zeros
+in cycles without a valid cell, exactly as after a reset. Outside CC every
+word meets the censor compare ORed with all ones against a threshold of zero,
+so every keep bit is zero and the censored sums and counts stay zero. A CC job
+needs no clearing there, because the running sums restart on the first step of
+each row. The other held registers (decide's operands, cmap's cell registers
+and test copies, intf's sums, the dres products, gather's matched fields) are
+loaded by the cell, column or entry that reads them, so what they held before
+does not matter.
+
+A few paths still switch in jobs that do not read them:
+
+================  ==============================  ============================================
+Unit              Path                            Reason
+================  ==============================  ============================================
+os                k' table write                  Written once a job, not once a step
+winsum            OR gates of the censor block    Their data inputs still toggle, while the
+                                                  compares behind them are constant
+winsum            Multiplexers in front of        Their ``next_words`` input feeds the fused
+                  ``ws_lp_*``                     powers in every job
+decide            ``dc_lp`` delay                 Its input is constant outside stagger jobs,
+                                                  because ``ws_lp_*`` hold
+decide            Per-look tests in pooled jobs   Their ``dc_mask`` goes into the record
+decide            Clutter gating bits             Narrow
+decide            SNR and CA sums                 Read in every job
+peak              Lane decision history           Narrow, and in unit synthesis an enable made
+                                                  the unit larger and took most of its slack
+cmap              Pooled test in Detect and       Its output is part of the unit's contract,
+                  Alone jobs that are not pooled  which the testbench checks
+cmap              Tag bits                        Narrow
+intf              Column-sum lane adders of       The read-modify-write of each map word adds
+                  unwritten looks                 the stale RAM lanes
+dres              Multipliers                     The shared row input still toggles, and only
+                                                  their product registers hold
+================  ==============================  ============================================
+
+rowbuf needed no change. A look-0 write clears the other looks of its cell and
+slots outside the window read as zero, so looks at or above L already reach the
+scan outputs as zero.
+
+Each held path has a concurrent assertion in its unit's bound checker that its
+registers stay stable while the job does not use the path, and these run in
+every simulation like the other checkers. The os ones are in
+``anm_os_hold_chk`` in ``rtl/checkers/anm_os_chk.sv``, and the others in
+``anm_winsum_chk.sv``, ``anm_decide_chk.sv``, ``anm_cmap_chk.sv``,
+``anm_intf_chk.sv``, ``anm_dres_chk.sv`` and ``anm_gather_chk.sv`` of the same
+directory. ``anm_rowbuf_chk.sv`` asserts that the looks at or above L stay zero.
+The top-level cases write RHO = 0 for unused looks, so only the dres unit
+testbench exercises the dres holds. The verification plan lists the assertions.
+
+
 Verification
 ============
 
@@ -801,7 +974,7 @@ simulator checks it at full size.
      - Unbounded, k-induction of depth 10
      - rank: 7 slots (Tr up to 2, Gr up to 1), 4 Doppler words (Td up to 2),
        3-bit words; sum: 5 slots, 2-bit words; network: 16 one-bit keys over
-       six stages; the arm rotation is left out
+       five stages; the arm rotation is left out
      - up to 61 s each
 
 The times in the table were taken with the proofs pinned to two cores of a
