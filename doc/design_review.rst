@@ -12,7 +12,8 @@ the review of the clutter map and two-dimensional OS plans, which a reviewer
 with no part in them worked through where they meet the released design. Rows
 22 to 26 come from the same kind of review of the interference blanking plan,
 rows 27 to 31 from that of the Doppler ambiguity resolution plan, and rows 32
-to 36 from that of the angle block plan.
+to 36 from that of the angle block plan. Row 37 concerns the power of the
+release 2.0.1 design and is fixed in release 2.0.2.
 The last column names the test, measurement or proof that covers each row.
 All of them run in CI, apart from the make targets named there as release
 runs, each of which has a shorter form in CI.
@@ -416,3 +417,23 @@ runs, each of which has a shorter form in CI.
      - Angle case throughput_ci (256 four-look records, in make test) and
        make test-angle-throughput-full (4,096 records of one, two and four
        looks, 9.11 million cycles for four looks against 12.8 million)
+
+   * - 37
+     - Datapaths switched in jobs that do not read them. The os windows and
+       select moved in every job whose estimator is not OS, CMLD, OS2D or
+       CMLD2D, and the arm rotation, the Doppler sorting networks and the
+       split select lanes outside OS2D and CMLD2D. The per-look row buses
+       ws_lp_* and dc_lp_* moved outside stagger jobs, and looks above the
+       job's look count were computed. The clutter tests ran outside clutter
+       jobs, the interference column tests took every read-modify-write of
+       their sums, and decide formed the products of every estimator in
+       every job.
+     - Low
+     - Power only, no result was wrong. The first registers of each path
+       load only on the steps of a job that uses it, with the enable taken
+       from the job shadow or from the step's valid. Results, latencies and
+       rates are unchanged.
+     - The hold assertions of the bound checkers, in every case; make
+       hold-faults (release run), in which each assertion must fire on a
+       copy with its enable removed; top-level cases iso_estimator_walk,
+       iso_mode_walk, iso_stagger_walk and iso_abort_os2d

@@ -83,6 +83,8 @@ Target                 What it runs
                        figures and the cover points
 ``make formal``        The proofs below
 ``make mutants-ci``    Planted faults of ``dv/mutants/mutants.tsv``
+``make hold-faults``   Hold faults of ``dv/mutants/holds.tsv``, a release run
+                       outside CI
 =====================  =====================================================
 
 A test that fails for a known, written-down reason is listed in
@@ -415,6 +417,13 @@ feature of the interface specification. Every case also runs every checker in
      - test-dres, test-gather
      - formal-ctl
      -
+   * - Held datapaths, whose first registers keep their value in jobs that
+       do not read them
+     - iso_estimator_walk, iso_mode_walk, iso_stagger_walk,
+       iso_abort_os2d, and the hold assertions in every case
+     - test-os, test-winsum, test-dres
+     -
+     - c_hold_unranked, c_hold_doppler_1d, c_hold_looks
 
 The random seeds are drawn by ``dv/model/gen_random.py`` from the seed lists in
 ``dv/tests/cases/random``. Each seed is a whole case of several jobs queued back
@@ -425,6 +434,14 @@ random-long`` the 100 seeds of the long list before a release.
 The false-alarm and detection-probability targets are measured on the model
 alone by ``make targets``, which the test run includes. The model is checked
 bit for bit against the RTL by every case above.
+
+The register file testbenches (``test-regs`` and ``test-angle_regs``) and the
+register checkers take the queue depth from ``ANM_QUEUE_DEPTH`` and
+``ANG_QUEUE_DEPTH`` in the defines and derive the pointer and count widths
+(``QPTR_W``, ``QCOUNT_W``) from it as the register files do, where they used to
+assume four entries and 3-bit counts. Both testbenches and the CFAR register
+checker also check that the counts fit their STATUS fields. Those of the CFAR
+block are three bits wide, so a depth above four is not supported.
 
 Two-dimensional OS
 ------------------
@@ -496,6 +513,209 @@ edges and in each other's Doppler arms).
 Gr = Gd = 1) and K = 12 on homogeneous exponential maps with 512-cell rows,
 edges included, at a design rate of 1e-4. It must lie within 10% of the OS
 closed form for each cell's n and k', averaged over the cells.
+
+Held datapaths
+--------------
+
+From release 2.0.2 a datapath that a job does not read is held. Its first
+registers load only on the steps of a job that uses it, with the enable taken
+from the job shadow (registered at job_clear) or from the step's valid, never
+from a result of the path. Results, latencies and rates are those of release
+2.0.1, so the model comparison of every case is unchanged and cannot tell a
+held path from a switching one. The holds are therefore checked by assertions
+of their own.
+
+Each held path has a concurrent assertion in its unit's bound checker that its
+first registers stay stable, or zero where the design loads zeros, while the
+job does not use the path. Like the other checks of the bound checkers they
+run in every simulation, top-level case and unit testbench alike, under
+Verilator and in the simulator. The os, winsum, rowbuf, decide and cmap
+checks work out from the job fields which paths a job uses, rather than from
+the unit's enables. The intf, dres and gather checks use the unit's own job
+registers (``mode_reg``, ``look_used``, ``look_on_reg``, ``stagger_reg``).
+Where steps of the previous job can still be in a path after job_clear, its
+assertion waits for them to leave, 24 cycles (the cell latency plus 8) in os,
+2 in winsum and 3 for the look check of decide. The os hold checker compares
+with ``!==``, so a register held at X from an unknown start counts as held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 22 46
+
+   * - Unit
+     - Checker
+     - Assertion
+     - What it states
+   * - os
+     - ``anm_os_chk.sv`` (``anm_os_hold_chk``)
+     - a_hold_unranked
+     - In a job whose estimator is not OS, CMLD, OS2D or CMLD2D, the stage
+       registers that the looks share and each look's lead registers, blank
+       history, counts, window, select and bundle stay put.
+   * -
+     -
+     - a_hold_doppler
+     - Outside OS2D and CMLD2D jobs with Td != 0, each look's Doppler column
+       and arm-mask registers, arms, sorted Doppler words, select lanes past
+       the first and split tests stay put.
+   * -
+     -
+     - a_hold_looks
+     - In a ranked job, the range and Doppler paths of every look at or above
+       L stay put.
+   * -
+     - ``anm_os_chk.sv`` (``anm_os_chk``)
+     - a_window_step
+     - A scan step reaches the windows of exactly the looks below L of a
+       ranked job, two cycles later, and no window steps otherwise.
+   * - winsum
+     - ``anm_winsum_chk.sv``
+     - a_censor_held
+     - Outside CC jobs the censor keep bits of the column and lead words stay
+       put.
+   * -
+     -
+     - a_lp_held
+     - The per-look row buses ws_lp_prev, ws_lp_cur and ws_lp_next stay put,
+       apart from the looks below L of a stagger job.
+   * - rowbuf
+     - ``anm_rowbuf_chk.sv``
+     - a_looks_outside_zero
+     - On every scan step the words of the looks at or above L are zero.
+   * -
+     -
+     - a_looks_outside_held
+     - From the first step of a job those words stay put.
+   * - decide
+     - ``anm_decide_chk.sv``
+     - a_hold_go_so
+     - The operands of each look's cross products stay put outside GO and SO.
+   * -
+     -
+     - a_hold_go_so_halves
+     - The halves past the CA sum stay put outside GO and SO.
+   * -
+     -
+     - a_hold_weighted
+     - The weighted halves stay put outside WCA.
+   * -
+     -
+     - a_hold_cc
+     - The CC sums stay put outside CC.
+   * -
+     -
+     - a_hold_os
+     - The os fields stay put outside OS, CMLD, OS2D and CMLD2D.
+   * -
+     -
+     - a_hold_idle_look
+     - Every first operand register of a look at or above L stays put.
+   * -
+     -
+     - a_hold_pooled
+     - The pooled pair sums and the pooled table read stay put outside
+       pooled jobs.
+   * - cmap
+     - ``anm_cmap_chk.sv``
+     - a_cell_hold
+     - In a job that does not write the map, the CUTs and blank flags at the
+       input of the update stay put.
+   * -
+     -
+     - a_test_hold
+     - Outside Detect and Alone the clutter tests' copies of the CUTs and map
+       words stay put.
+   * -
+     -
+     - a_look_hold
+     - The operands of a look at or above L keep their value or drop to zero.
+   * - intf
+     - ``anm_intf_chk.sv`` (``anm_intf_chk``)
+     - a_floor_hold
+     - After job_clear the floors Nf*D and their step registers stay put in
+       a job that is not Absolute.
+   * -
+     -
+     - a_sum_hold
+     - The read-modify-write operands of the column sums stay put in a job
+       without blanking.
+   * -
+     - ``anm_intf_chk.sv`` (``anm_intf_test_chk``)
+     - a_column_hold
+     - The column test sums stay put in every cycle without a column.
+   * -
+     -
+     - a_look_hold
+     - The Z of a look at or above L is zero.
+   * - dres
+     - ``anm_dres_chk.sv``
+     - a_unused_prod_held
+     - The r x rho product of a look that the job does not resolve keeps its
+       value.
+   * -
+     -
+     - a_unused_predict_held
+     - The prediction of such a look keeps its value.
+   * - gather
+     - ``anm_gather_chk.sv``
+     - a_match_held
+     - The matched-cell fields of the issuer stay put outside stagger jobs.
+
+A few checks that were there before now follow the holds. The os checker
+expects bundles and window steps only from the looks that a ranked job reads
+(a_latency, a_window_blank, a_looks_together), and its rank check covers the
+looks below L. The per-look power checks of winsum (a_lp_looks, a_lp_fused)
+apply to stagger jobs, which alone read those buses, and its running sums
+expect the censored fields to be zero outside CC. The dres checker compares a
+product with the one of the cycle before only from the cycle after reset, so
+a product loaded from the unknown start state is never compared.
+
+The top-level cases write RHO = 0 for the looks they do not use, so the
+products of those looks would be zero even without the hold, and only the
+dres unit testbench exercises the dres assertions. The os unit testbench runs
+ten jobs of the estimators that do not read os (CA, GO, SO, WCA and CC)
+between ranked jobs, whose windows must start clean. The winsum testbench
+draws CA, GO, OS or CC for each job, expects zero censored sums outside CC and
+compares the per-look buses in stagger jobs only.
+
+Four top-level cases queue jobs without a reset between them so that each held
+path goes idle and is then used again. The jobs put targets on the first
+cells they scan, at the range edges and on the Doppler wrap, so a path that
+starts the next job that reads it from the wrong state changes a decision, a
+record, a mask or the clutter map.
+
+======================  ======================================================
+Case                    What it exercises
+======================  ======================================================
+iso_estimator_walk      Ten jobs that walk the estimators and look counts,
+                        OS2D (L = 4), CA (1), CMLD (2), GO (3), pooled CMLD2D
+                        (4), WCA (2), OS (4), CC (1), SO (3) and OS2D (2),
+                        each with its own window and ending on a bright
+                        clutter patch in its last row
+iso_mode_walk           Seven jobs that switch the clutter tests, the column
+                        tests, pooled fusion and the look count. One in-place
+                        clutter map is read by Detect, pooled Alone, pooled CC
+                        Detect and GO Alone jobs with Off jobs between them,
+                        and blanking goes Absolute, Off, Cross, Off, Absolute,
+                        Off and Cross on the same jobs.
+iso_stagger_walk        Seven jobs in and out of stagger mode, stagger
+                        (L = 3), CA (4), OS (1), stagger (2), OS2D (2),
+                        stagger (4) and CA (1), with look-0 targets of the
+                        stagger jobs in the first and last rows and at the
+                        range edges
+iso_abort_os2d          An OS2D job (L = 4) and a pooled CMLD2D job (L = 4)
+                        aborted in mid-scan, each followed by jobs that leave
+                        the rank windows, Doppler arms and upper looks alone
+                        (CA, CC) and then by one that uses them again. An
+                        OS2D job between them fails its config check, and the
+                        OS2D job behind it (L = 2) runs after RESUME.
+======================  ======================================================
+
+iso_abort_os2d is an abort case, so it is listed in ``dv/tests/sim_ci.tsv``
+and also runs in the simulator from unknown state in CI. All four cases pass on
+the release 2.0.1 design as well, which switched these paths in every job.
+They guard the state that the holds leave for the next job, while the
+assertions guard the holds themselves.
 
 The angle block
 ===============
@@ -730,6 +950,13 @@ c_os_above_low, c_os_above_high        A 2D CUT within Tr+Gr cells of the low
 c_os_below_low, c_os_below_high        A 2D CUT near either edge takes no range
                                        word, so its split test reads rank 0
                                        as minus infinity
+c_hold_unranked                        A job that does not rank holds the os
+                                       stage registers at a non-zero value
+c_hold_doppler_1d                      The range path of look 0 moves in a
+                                       ranked job without Doppler words
+c_hold_looks                           The Doppler path of look 0 moves in a
+                                       2D job with Doppler words and fewer
+                                       than four looks
 c_blank_absolute_done,                 A DONE job with IMODE Absolute or Cross
 c_blank_cross_done
 c_blank_every_column,                  A DONE blanking job with every (look,
@@ -893,3 +1120,56 @@ row when all of its cases were run (``make mutants-measure``), quickest first,
 and those run ahead of the rest of the row's list. The cases are generated
 once in the tree, and every copy runs them from there, because a planted
 fault changes only RTL.
+
+Hold faults
+-----------
+
+The hold assertions are shown to fail with deliberate test bugs of their own.
+Each row of ``dv/mutants/holds.tsv`` takes the job or step enable out of the
+one line that holds a path, in a copy of the tree, and names one test whose
+jobs do not use that path. The test is a top-level case, run in the simulator
+from X, or the unit's testbench (``test-dres``, from reset and from a random
+start state). ``make hold-faults`` runs every row through ``dv/mutants/holds.py``
+before a release. It is not part of CI.
+
+Every test named in the table must first pass on the tree, or the run fails as
+a whole, because a failure on a copy would then say nothing. A row passes only
+when its test fails on the copy and the log carries the message of the row's
+assertion. A copy that does not build, a line that is no longer found, a run
+past the time limit (``MUTANT_LIMIT``, 1,200 s of wall-clock time) or a
+failure with any other message fails the row. The README gives the result of
+the last run.
+
+=====  ======  ==============================================  ===================
+Row    Unit    Enable removed                                  Test
+=====  ======  ==============================================  ===================
+H01    winsum  CC condition of the censor compares             ca_one_look
+H02    winsum  Stagger condition of the per-look row buses     ca_one_look
+H03    rowbuf  Clearing of the other looks by a look-0 write   ca_one_look
+H04    decide  GO and SO condition of the cross operands       ca_one_look
+H05    decide  GO and SO condition of the halves past the CA   ca_one_look
+               sum
+H06    decide  WCA condition of the weighted halves            ca_one_look
+H07    decide  CC condition of the CC sums                     ca_one_look
+H08    decide  OS condition of the os fields                   ca_one_look
+H09    decide  Look enable (below L) of the operand loads      est_os_cmld
+H10    decide  Pooled condition of the pooled sums             ca_one_look
+H11    cmap    Map-writing condition of the cell operands      ca_one_look
+H12    cmap    Clutter-test condition of the test copies       cm_modes_shift
+H13    intf    Column valid of the column test sums            bl_abs_one_look
+H14    intf    Look enable of the column test Z                bl_cross_two_looks
+H15    intf    Absolute condition of the floor                 bl_off_on
+H16    dres    Look enable of the r x rho products             test-dres
+H17    dres    Look enable of the predictions                  test-dres
+H18    gather  Stagger condition of the matched-cell fields    ca_one_look
+H19    os      Ranked condition of the shared stages           ca_one_look
+               (``rank_reg``)
+H20    os      Ranked condition of each look's range path      ca_one_look
+               (``look_rank_reg``)
+H21    os      2D condition of each look's Doppler path        est_os_cmld
+               (``look_doppler_reg``)
+H22    os      2D mask of the split's seen flags               est_os_cmld
+H23    os      2D mask of the select lanes past the first      est_os_cmld
+H24    os      Look count condition of the range path          est_os_cmld
+H25    os      Look count condition of the Doppler path        est2d_missing_ranks
+=====  ======  ==============================================  ===================
