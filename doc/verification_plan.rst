@@ -1129,7 +1129,11 @@ Each row of ``dv/mutants/holds.tsv`` takes the job or step enable out of the
 one line that holds a path, in a copy of the tree, and names one test whose
 jobs do not use that path. The test is a top-level case, run in the simulator
 from X, or the unit's testbench (``test-dres``, from reset and from a random
-start state). ``make hold-faults`` runs every row through ``dv/mutants/holds.py``
+start state). A case written ``vlt:NAME`` runs under Verilator from its random
+start state instead. H08 needs that, because decide's os fields sit behind the
+os unit's own hold. In a job that does not rank, the os bundle does not move,
+so a copy of decide that loads its fields on every cell only shows a change
+where its register and the bundle start apart, as they do from a random start. ``make hold-faults`` runs every row through ``dv/mutants/holds.py``
 before a release. It is not part of CI.
 
 Every test named in the table must first pass on the tree, or the run fails as
@@ -1151,8 +1155,8 @@ H05    decide  GO and SO condition of the halves past the CA   ca_one_look
                sum
 H06    decide  WCA condition of the weighted halves            ca_one_look
 H07    decide  CC condition of the CC sums                     ca_one_look
-H08    decide  OS condition of the os fields                   ca_one_look
-H09    decide  Look enable (below L) of the operand loads      est_os_cmld
+H08    decide  OS condition of the os fields                   vlt:ca_one_look
+H09    decide  Look enable (below L) of the operand loads      iso_estimator_walk
 H10    decide  Pooled condition of the pooled sums             ca_one_look
 H11    cmap    Map-writing condition of the cell operands      ca_one_look
 H12    cmap    Clutter-test condition of the test copies       cm_modes_shift
@@ -1166,7 +1170,7 @@ H19    os      Ranked condition of the shared stages           ca_one_look
                (``rank_reg``)
 H20    os      Ranked condition of each look's range path      ca_one_look
                (``look_rank_reg``)
-H21    os      2D condition of each look's Doppler path        est_os_cmld
+H21    os      2D condition of each look's Doppler path        iso_estimator_walk
                (``look_doppler_reg``)
 H22    os      2D mask of the split's seen flags               est_os_cmld
 H23    os      2D mask of the select lanes past the first      est_os_cmld
