@@ -55,6 +55,7 @@ help:
 	@echo "make random-angle-long  the long random regression of angle jobs (release)"
 	@echo "make pnr-angle  layout of the angle block's units and its synthesis"
 	@echo "make mutants   planted-fault runs"
+	@echo "make hold-faults  each hold assertion against a copy with its enable removed (release)"
 	@echo "make ci        what CI runs, with a summary of the steps"
 
 # Lint

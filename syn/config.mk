@@ -49,8 +49,11 @@ export PLACE_DENSITY ?= 0.60
 # fields widened its logic, 31% left 378 faults, and 24% to 35%, other halos
 # and an aspect ratio of 0.6 all left faults too. At 31% with a placement
 # density of 0.45, which spreads the cells away from the macro pins, it routes
-# clean. anm_ctl is small but takes the whole job word, about 1,600 pins,
-# which do not fit around a square core at 40%.
+# clean. The hold of its matched-cell fields moved the cells again, and the
+# same settings left 77 faults at a register file edge, and 1 at a density of
+# 0.40. With its register files in columns, as in the angle units below, it
+# routes clean. anm_ctl is small but takes the whole job word, about 1,600
+# pins, which do not fit around a square core at 40%.
 ifeq ($(DESIGN_NAME),anm_regs)
   export CORE_UTILIZATION = 30
 endif
@@ -63,13 +66,13 @@ ifeq ($(DESIGN_NAME),anm_ctl)
 endif
 
 # The calibration, transform and peak units of the angle block hold 8 or 16
-# register files each. Their macros are placed in columns by our own script,
-# with a 20 um channel of standard cells in front of every pin edge (see
-# macro_columns.tcl), because the macro placer put them pin edge to pin edge
-# and the router left spacing faults between them. A square core at 40% holds
+# register files each, and anm_gather holds four. Their macros are placed in
+# columns by our own script, with a 20 um channel of standard cells in front
+# of every pin edge (see macro_columns.tcl), because the macro placer put them
+# pin edge to pin edge and the router left spacing faults between them. A square core at 40% holds
 # three of these 33.6 um macros a column in anm_angle_cal, and its 16 macros
 # in six columns do not fit across it, so that unit gets a core at 28%.
-ifneq ($(filter $(DESIGN_NAME),anm_angle_cal anm_angle_fft anm_angle_peak),)
+ifneq ($(filter $(DESIGN_NAME),anm_gather anm_angle_cal anm_angle_fft anm_angle_peak),)
   export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_columns.tcl
   export ANM_MACRO_CHANNEL = 20
   export ANM_MACRO_GAP = 2
