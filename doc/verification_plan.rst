@@ -666,9 +666,16 @@ expects bundles and window steps only from the looks that a ranked job reads
 (a_latency, a_window_blank, a_looks_together), and its rank check covers the
 looks below L. The per-look power checks of winsum (a_lp_looks, a_lp_fused)
 apply to stagger jobs, which alone read those buses, and its running sums
-expect the censored fields to be zero outside CC. The dres checker compares a
-product with the one of the cycle before only from the cycle after reset, so
-a product loaded from the unknown start state is never compared.
+expect the censored fields to be zero outside CC.
+
+The decide, cmap, intf, gather and dres checks compare each register with a
+copy of the cycle before, kept in the checker together with the job setting
+of that cycle, and take neither from a reset cycle. A register may load from
+the unknown start state before the reset has cleared the job settings, and a
+``$stable`` under ``disable iff`` could then compare against that value in the
+first cycle out of reset, which Verilator did in the chained testbench. The
+compare is ``===``, so a register held at X from an unknown start counts as
+held too.
 
 The top-level cases write RHO = 0 for the looks they do not use, so the
 products of those looks would be zero even without the hold, and only the

@@ -253,8 +253,8 @@ out at full size as well. `make test-full`, `make test-full-frame`,
 `make random-long`, `make test-angle-top-all` and `make hold-faults` ran on
 the final RTL (see the measured results). `make random-angle-long`,
 `make test-angle-throughput-full` and `make targets-angle-full` were not run
-again, because no RTL of the angle block changed, and neither was
-`make release-dir_wide_os2d_full`. The planted-fault rows kept their lines,
+again, because no RTL of the angle block changed. The release case
+`dir_wide_os2d_full` ran too. The planted-fault rows kept their lines,
 some of which moved, and no row was left without its line. The fold
 resolution figure of release 1.4 stays below its target, and CI on two cores
 takes longer than the aim of 45 minutes, though within its limit, and both
@@ -365,7 +365,7 @@ random read-data stalls.
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
 | Top-level cases of the CFAR block | `make test` | 179 cases and 18 random seeds (210 random jobs, 20 of them in stagger mode) under Verilator from a random start state, all pass on the release 2.0.2 RTL; the 74 cases of `dv/tests/sim_ci.tsv` also in the simulator from unknown state, all pass | all pass |
 | Every top-level case in both simulators, and every unit testbench under Verilator too | `make test-full` | 36 of 37 targets pass and `targets-stagger` fails as its known issue: all 193 top-level runs of the CFAR block in the simulator from unknown state (817,391 checks) and under Verilator, the angle cases and chained cases as in `make test`, and the 13 unit testbenches of both blocks in both, on the release 2.0.1 RTL; 35 min with four jobs on six cores shared with the layout runs | all pass |
-| Largest window with four looks at R = 512 (OS2D 2-of-4, CMLD2D pooled) | `make release-dir_wide_os2d_full` | pass on the RTL of release 1.3; generation 13 s, simulation 310 s on one thread of a busy machine | pass |
+| Largest window with four looks at R = 512 (OS2D 2-of-4, CMLD2D pooled) | `make release-dir_wide_os2d_full` | pass on the RTL of release 2.0.2; generation 8 s, simulation 160 s on one thread of a busy machine | pass |
 | Constrained-random regression | `make random-long` | 100 of 100 seeds (1001 to 1100) pass on the release 2.0.2 RTL (1,393,655 checks), with stagger and blanking jobs among the others, in 36 minutes with three jobs on six cores shared with the layout runs; in release 1.4 seed 1061 found the SNR code of a cell with no training cells left, now covered by `bl_empty_window_cmap` and `st_empty_window_cmap` in `make test` | all pass |
 | Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` (case dir_full_frame) | pass on the RTL of release 2.0.2, 34,646 checks, 7.96 samples a cycle; generation 16 s, simulation 172 s on one thread of a busy machine | pass |
 | Line and branch coverage of `rtl/`, from the top-level Verilator runs of `make test` alone | `make coverage` | CFAR block, release 2.0.2 RTL: lines 100% (3,875 of 3,875), branches 100% (1,382 of 1,382), and 100% of lines and branches in every unit: regs 341/196, ctl 293/120, axi_rd 135/64, axi_wr 173/52, integ 110/50, rowbuf 193/68, winsum 269/112, os 294/112, decide 330/48, peak 442/26, gather 182/84, cmap 324/110, intf 179/82, dres 542/182, shared 68/76 (lines/branches), with the same 32 lines and 6 branches excluded as in release 2.0.1, for the reasons in `dv/coverage/exclusions.txt`; 243 of 243 cover points hit, among them the three hold points of os | 90% of each, every cover point hit |
@@ -383,7 +383,7 @@ random read-data stalls.
 | Angle accuracy over random single targets against a double-precision FFT (peaks 2^16 to 2^22 a look, 0 to 30 dB a channel, one to four looks, half compensated) | `make targets` (`targets-angle`, 2,000 targets), `make targets-angle-full` (10,000) | peak bins: 1,984 and 9,943 compared, none differ (16 and 57 within the fixed-point bound, none of them moved); offsets worst 1.29 and 1.18 LSB of 2^-12 bin; DB worst 0.59 and 0.61 LSB | bins equal outside the bound, offsets within 2^-9 bin (8 LSB), DB within 2/256 dB |
 | Angle block top-level cases | `make test` (`test-angle-top`) | 49 cases and 3 random seeds under Verilator from a random start state, all pass; the 18 cases of `dv/tests/angle_sim_ci.tsv` also in the simulator from unknown state, all pass | all pass |
 | Chained cases through both blocks (plain, blanking, stagger, moving targets at several folds) | `make test` (`test-chain`) | 4 of 4 pass | all pass |
-| Every angle case in the simulator too | `make test-angle-top-all` | all 49 cases and 3 seeds pass in the simulator from unknown state (77,070 checks) on the release 2.0.1 RTL | all pass |
+| Every angle case in the simulator too | `make test-angle-top-all` | all 49 cases and 3 seeds pass in the simulator from unknown state (77,070 checks) on the release 2.0.2 tree | all pass |
 | Angle random regression | `make random-angle-long` | 40 of 40 seeds (101 to 140) pass under Verilator (127,592 checks) on the release 2.0.1 RTL | all pass |
 | Angle block synthesis at the slow corner against 3,125 ps (199,795 cells, 46,118 um^2 with the RAM macros) | `make synth-angle` | worst slack +244.5 ps on the timed netlist (`anm_angle_cal` coefficient product), +240 ps by the layout estimate, on the release 2.0.1 RTL and again the same on the release 2.0.2 tree (in `make pnr`); release 2.0: +264.7 ps and +97 ps | no negative slack |
 | Angle block netlist from unknown state | `make gate-angle` | case grid_32x2 passes (1,007 checks) on the release 2.0.2 tree, every control output known in and after reset, 6 s | pass |
