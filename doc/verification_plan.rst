@@ -673,7 +673,7 @@ copy of the cycle before, kept in the checker together with the job setting
 of that cycle, and take neither from a reset cycle. A register may load from
 the unknown start state before the reset has cleared the job settings, and a
 ``$stable`` under ``disable iff`` could then compare against that value in the
-first cycle out of reset, which Verilator did in the chained testbench. The
+first cycle out of reset, as Verilator runs from a random start showed. The
 compare is ``===``, so a register held at X from an unknown start counts as
 held too.
 
