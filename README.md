@@ -364,7 +364,7 @@ random read-data stalls.
 | Resolve pass time | `make test` (`test-dres`, its bound checker in every stagger case) | worst pass of the unit testbench 21 cycles an entry on top of the fixed 32; the checker finds every pass within the bound | within N0 (2M + 32) + 32 cycles |
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB on every record | 2/256 dB, 2^-9 bin |
 | Top-level cases of the CFAR block | `make test` | 179 cases and 18 random seeds (210 random jobs, 20 of them in stagger mode) under Verilator from a random start state, all pass on the release 2.0.2 RTL; the 74 cases of `dv/tests/sim_ci.tsv` also in the simulator from unknown state, all pass | all pass |
-| Every top-level case in both simulators, and every unit testbench under Verilator too | `make test-full` | 36 of 37 targets pass and `targets-stagger` fails as its known issue: all 193 top-level runs of the CFAR block in the simulator from unknown state (817,391 checks) and under Verilator, the angle cases and chained cases as in `make test`, and the 13 unit testbenches of both blocks in both, on the release 2.0.1 RTL; 35 min with four jobs on six cores shared with the layout runs | all pass |
+| Every top-level case in both simulators, and every unit testbench under Verilator too | `make test-full` | 36 of 37 targets pass and `targets-stagger` fails as its known issue: all 197 top-level runs of the CFAR block (179 cases and 18 seeds) in the simulator from unknown state (852,546 checks) and under Verilator, the angle cases and chained cases as in `make test`, and the 13 unit testbenches of both blocks in both, on the release 2.0.2 RTL; 29 min with four jobs on six cores shared with other release runs | all pass |
 | Largest window with four looks at R = 512 (OS2D 2-of-4, CMLD2D pooled) | `make release-dir_wide_os2d_full` | pass on the RTL of release 2.0.2; generation 8 s, simulation 160 s on one thread of a busy machine | pass |
 | Constrained-random regression | `make random-long` | 100 of 100 seeds (1001 to 1100) pass on the release 2.0.2 RTL (1,393,655 checks), with stagger and blanking jobs among the others, in 36 minutes with three jobs on six cores shared with the layout runs; in release 1.4 seed 1061 found the SNR code of a cell with no training cells left, now covered by `bl_empty_window_cmap` and `st_empty_window_cmap` in `make test` | all pass |
 | Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` (case dir_full_frame) | pass on the RTL of release 2.0.2, 34,646 checks, 7.96 samples a cycle; generation 16 s, simulation 172 s on one thread of a busy machine | pass |
