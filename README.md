@@ -370,7 +370,7 @@ random read-data stalls.
 | Full-size frame (R = 512, D = 256, one look, W = 11) | `make test-full-frame` (case dir_full_frame) | pass on the RTL of release 2.0.2, 34,646 checks, 7.96 samples a cycle; generation 16 s, simulation 172 s on one thread of a busy machine | pass |
 | Line and branch coverage of `rtl/`, from the top-level Verilator runs of `make test` alone | `make coverage` | CFAR block, release 2.0.2 RTL: lines 100% (3,875 of 3,875), branches 100% (1,382 of 1,382), and 100% of lines and branches in every unit: regs 341/196, ctl 293/120, axi_rd 135/64, axi_wr 173/52, integ 110/50, rowbuf 193/68, winsum 269/112, os 294/112, decide 330/48, peak 442/26, gather 182/84, cmap 324/110, intf 179/82, dres 542/182, shared 68/76 (lines/branches), with the same 32 lines and 6 branches excluded as in release 2.0.1, for the reasons in `dv/coverage/exclusions.txt`; 243 of 243 cover points hit, among them the three hold points of os | 90% of each, every cover point hit |
 | Line and branch coverage of the angle block, from its Verilator runs in `make test` | `make coverage` (`coverage-angle`) | lines 98.6% (2,315 of 2,349), branches 98.6% (718 of 728); regs 100%/100%, ctl 99.0%/100%, cal 97.8%/99.3%, fft 99.4%/100%, peak 99.3%/97.3%, axi_rd 91.1%/93.8%, shared 100%/91.7% (lines/branches), no exclusion; the write master is reported at 74.6%/65.4% and not held to the target (see the known issues); 29 of 29 cover points hit | 90% of each for every unit, every cover point hit |
-| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22`, `ID=M47`, `ID=M64`, `ID=M88` | 89 of 95 killed; M22, M47, M64 and M88 proved equivalent, M06 and M18 waived as equivalent with their reasons in the table. The 16 rows M82 to M97 are drawn from the angle block's units (8 control, 8 datapath): 15 are killed and M88 is proved equivalent. The proofs of M22, M47 and M64 were remade for this release so that each fails on a non-equivalent control change of its line: they flatten the design, keep the tap outputs they reason about, and read every file the unit now needs (the earlier M64 job no longer read the RAM wrapper of the winsum unit) | every fault killed or proved equivalent, at most 2 waived |
+| Planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M22`, `ID=M47`, `ID=M64`, `ID=M88` | 89 of 95 killed on the release 2.0.2 RTL, with 32 rows moved to the new line numbers of their unchanged lines and none left without its line; M22, M47, M64 and M88 proved equivalent (M22 and M64, in the winsum unit, proved again on the release 2.0.2 RTL in 40 s and 320 s), M06 and M18 waived as equivalent with their reasons in the table. The 16 rows M82 to M97 are drawn from the angle block's units (8 control, 8 datapath): 15 are killed and M88 is proved equivalent. The proofs of M22, M47 and M64 were remade for this release so that each fails on a non-equivalent control change of its line: they flatten the design, keep the tap outputs they reason about, and read every file the unit now needs (the earlier M64 job no longer read the RAM wrapper of the winsum unit) | every fault killed or proved equivalent, at most 2 waived |
 | Hold assertions against copies with the enable of each held path removed (deliberate test bugs) | `make hold-faults` | 25 of 25 rows caught on the release 2.0.2 RTL: each test passes on the tree and fails on its copy with the row's assertion message; 558 s with two jobs | every row caught |
 | Layout of every unit at 320 MHz | `make pnr`, `make pnr-unit` | 19 of 19 units of both blocks routed, 0 DRC, 0 unrouted nets, in one run on the release 2.0.2 tree; worst setup +267.8 ps (`anm_ctl`, WC), worst hold +3.5 ps (`anm_dres`, BC). The first run on the 2.0.2 RTL routed 18 of 19, and `anm_gather` left 77 spacing faults until its register files were placed in columns (see Layout by unit) | every net routed, no DRC, no negative slack at WC and BC |
 | Layout of `anm_os` at full size (`MAX_TR=32`), release 2.0.2 RTL | `make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` | 442,932 cells, 60,031 um^2, 0 DRC, 0 unrouted nets, WC setup +651.2 ps and hold +34.5 ps, BC setup +1866.0 ps and hold +8.1 ps, proved equal, in 12.7 minutes on four cores; release 1.2: 438,711 cells, WC setup +593.5 ps | as above |
@@ -389,7 +389,7 @@ random read-data stalls.
 | Angle block netlist from unknown state | `make gate-angle` | case grid_32x2 passes (1,007 checks) on the release 2.0.2 tree, every control output known in and after reset, 6 s | pass |
 | Angle block proofs | `make formal` (`formal-angle_grid`, `formal-angle_ctl`) | both unbounded by k-induction, all eight reach runs find their goal; about 40 s and 2 min of CPU | proved |
 | Angle block planted faults (deliberate test bugs) | `make mutants-ci`, `make mutant-equiv ID=M88` | M82 to M97: 15 killed, M88 proved equivalent; about 220 s of CPU | every fault killed or proved equivalent |
-| CI from a clean clone with an empty HOME, on two cores | `.ci/run` (`make ci`) pinned to two cores with `taskset` | release 2.0.1: every step passes in 71 min 3 s of wall time and 8,395 s of CPU time (196% of one core); lint 31 s wall and 50 s CPU, elab 1 s and 2 s, test 2,813 s and 5,560 s, coverage 6 s and 6 s, formal 345 s and 675 s, mutants-ci 1,046 s and 2,083 s (89 of 95 planted faults killed, the rest proved equivalent or waived as before), the rest installing. It ran on the tree before the last clean-up of the register files, which adds a few start-of-run checks and no case. The machine's other six cores ran the layouts, the syntheses and `make test-full` for most of that time. Release 2.0 on the same machine, with the other cores idle for most of its run, took 63 min 21 s and 7,503 s of CPU time | within 100 minutes, and 45 minutes on two cores as the aim |
+| CI from a clean clone with an empty HOME, on two cores | `.ci/run` (`make ci`) pinned to two cores with `taskset` | release 2.0.2: every step passes in 66 min 27 s of wall time and 7,883 s of CPU time (198% of one core); lint 27 s wall and 45 s CPU, elab 1 s and 1 s, test 2,680 s and 5,324 s, coverage 7 s and 7 s, formal 310 s and 617 s, mutants-ci 945 s and 1,872 s (89 of 95 planted faults killed, the rest proved equivalent or waived as before), the rest installing. The other six cores ran `make test-full` and the equivalence proofs of M22 and M64 for part of that time. Release 2.0.1 took 71 min 3 s and 8,395 s of CPU time the same way | within 100 minutes, and 45 minutes on two cores as the aim |
 
 At 7.09 samples a cycle the default two-look frame of 50.3 million samples
 takes 7.1 million cycles, 22 ms at 320 MHz, against the 30 ms budget.
@@ -510,7 +510,7 @@ the whole top of either block was run.
 | The row-buffer proof tracks slot ownership, not the data in the slots | Data through the row buffer is checked by the top-level cases |
 | In the random regression the read latency is fixed within a job and changes only between steps, and the CI jobs write about 1.7 records each; clutter Detect jobs in the CI seeds give few records | The memory model sets latency per case; the long regression writes more records a job, every clutter word of every job is compared, and the directed `cm_*` cases check Detect decisions |
 | The clutter checker proves that `cm_room` never rises early, not that it rises as soon as it could | A late `cm_room` only slows the scan; the Detect throughput case measures the rate |
-| CI takes 71 minutes pinned to two cores (release 2.0.1, `.ci/run` from a clean clone with an empty HOME, with the machine's other cores busy), within the limit of 100 minutes but above the aim of 45 minutes | The test step is 68% of the CPU time: the 193 top-level Verilator runs of the CFAR block, its 73 simulator runs from unknown state and the Verilator build of its testbench, of which `anm_os` takes about 45% of a run's time. The angle block adds about 950 s of CPU time in all (its cases, chained cases, unit testbenches, two proofs and 16 planted-fault rows). Release 2.0 took 63 minutes and 7,503 s of CPU time the same way with the other cores mostly idle. Long runs stay out of CI: the full throughput, the long random regressions, every case in the simulator and the accuracy sweep over 10,000 targets run in release targets, each with a shorter form in CI that still measures its figure. No further reduction was attempted in this release. Earlier attempts: release 1.2.1 ran each case once under Verilator and cut the simulator runs to the listed cases, split the Verilator builds' functions, started the longest cases first and let the planted-fault copies share one set of generated cases; release 1.1 generated each case once, cached the simulator's compile and stopped each planted fault at its first kill; Verilator options (loop unrolling, -O2, -O3, -Os) and a reduced-size build gained nothing measurable |
+| CI takes 66 minutes pinned to two cores (release 2.0.2, `.ci/run` from a clean clone with an empty HOME, with other cores of the machine busy), within the limit of 100 minutes but above the aim of 45 minutes | The test step is 68% of the CPU time: the 197 top-level Verilator runs of the CFAR block, its 74 simulator runs from unknown state and the Verilator build of its testbench, of which `anm_os` takes about 45% of a run's time. The angle block adds about 950 s of CPU time in all (its cases, chained cases, unit testbenches, two proofs and 16 planted-fault rows). Release 2.0.1 took 71 minutes and release 2.0 63 minutes the same way. Long runs stay out of CI: the full throughput, the long random regressions, every case in the simulator and the accuracy sweep over 10,000 targets run in release targets, each with a shorter form in CI that still measures its figure. No further reduction was attempted in this release. Earlier attempts: release 1.2.1 ran each case once under Verilator and cut the simulator runs to the listed cases, split the Verilator builds' functions, started the longest cases first and let the planted-fault copies share one set of generated cases; release 1.1 generated each case once, cached the simulator's compile and stopped each planted fault at its first kill; Verilator options (loop unrolling, -O2, -O3, -Os) and a reduced-size build gained nothing measurable |
 | The blanking proofs cover the running sums of one winsum look engine and the os sorted window; the per-look blank counts, n and k' of `anm_os`, the CUT column's set and the masked fused powers of `anm_winsum` are checked by assertions and tests only | The bound checkers of both units assert those paths in every run, and the winsum and os unit testbenches compare every bundle with their own sums and sorts over random blank flags |
 | The DONE bound of a blanking job is proved with the column tests assumed to end within T_test = LR + 26 cycles of the last map row ack of pass 1 | The interference unit ends its tests within R + 26 cycles of the last word of pass 1, which comes before that ack, and the sequencer's bound checker asserts the assumption in every simulation |
 | `bl_raise_3db`, the Cross cases and the counts pinned in `bl_fuse_false_alarms` hold for their seeds: at Ti = 1.5 noise alone can flag a column or leave a raised one unflagged | Every case compares the flags, mask and records with the model; the flags are also checked against the raised columns where the case says so, and generation fails if they differ |
