@@ -1,20 +1,11 @@
 // Ordered-statistic window
 //
-// For every CUT of the scan we keep the range span around it sorted, one
-// window per look, and rank its training cells to give the k'-th smallest
-// value and the sum of the k' smallest, with n and k' for decide. The 2D
-// estimators also rank the Doppler words of the CUT column, which a sorting
-// network orders while the window steps. A blanked lead cell enters its
-// look's window as a cell outside the map would, and a running count of the
-// blanked arm cells gives each look its own n. The bundle waits at the output,
-// where it is narrow, to meet the winsum bundle at the fixed cell latency.
-//
-// Only the OS, CMLD, OS2D and CMLD2D estimators read the bundle, and only the
-// looks below the job's look count L. The first registers of each look take
-// the scan inputs only in such jobs, so the windows, the select and the stage
-// registers behind them hold in every other job and in the looks at and above
-// L. The Doppler side, the column registers, arm rotation, sorting network and
-// the split's Doppler tests, runs only in 2D jobs that have Doppler words.
+// For every CUT we keep the range span of each look sorted and rank its
+// training cells, which gives decide the k'-th smallest word, the sum of the
+// k' smallest, n and k'. The 2D estimators also rank the Doppler words of the
+// CUT column, which a sorting network orders while the window steps. The
+// bundle waits at the output, where it is narrow, to meet winsum's at the
+// fixed cell latency.
 
 `include "anm_defs.vh"
 
@@ -68,12 +59,10 @@ module anm_os #(
   // most 73
   localparam TAG_W = 7;
 
-  // Stage plan: the window steps from stage 2 and the select starts in
-  // stage 4, where n and k' are ready. The column of a step is registered in
-  // stage 1 and its arms rotated into stage 2, and the sorting network takes
-  // its ten layers two a stage in the five cycles after that, up to the
-  // select's stage 2. The select takes seven stages and the bundle waits
-  // OUT_DELAY more, where it is narrow.
+  // Four entry stages and the seven of the select come ahead of the output
+  // delay. The Doppler column is registered in stage 1 and rotated into
+  // stage 2, and the sort then takes its ten layers two a stage up to the
+  // select's stage 2.
   localparam SORT_STAGES = 5;
   localparam OUT_DELAY = `ANM_CELL_LATENCY - 11;
 
@@ -86,8 +75,6 @@ module anm_os #(
 
   // Job settings
   reg [TAG_W-1:0] span_reg;
-  reg [TAG_W-1:0] train_end_reg;
-  reg [TAG_W-1:0] guard_end_reg;
   reg [COL_W-1:0] cut_start_reg;
   reg [COL_W-1:0] lead_start_reg;
   reg [COL_W-1:0] lag_end_reg;
@@ -99,7 +86,6 @@ module anm_os #(
 
   // Paths the job reads: the range side of a look in the ranked estimators
   // below L, its Doppler side in the 2D ones with Doppler words
-  reg rank_reg;
   reg [LOOKS-1:0] look_rank_reg;
   reg [LOOKS-1:0] look_doppler_reg;
 
@@ -119,8 +105,6 @@ module anm_os #(
   always @(posedge clk) begin
     if (!rst_n) begin
       span_reg          <= {TAG_W{1'b0}};
-      train_end_reg     <= {TAG_W{1'b0}};
-      guard_end_reg     <= {TAG_W{1'b0}};
       cut_start_reg     <= {COL_W{1'b0}};
       lead_start_reg    <= {COL_W{1'b0}};
       lag_end_reg       <= {COL_W{1'b0}};
@@ -129,13 +113,10 @@ module anm_os #(
       lead_out_age_reg  <= {AGE_W{1'b0}};
       lag_in_age_reg    <= {AGE_W{1'b0}};
       lag_out_age_reg   <= {AGE_W{1'b0}};
-      rank_reg          <= 1'b0;
       look_rank_reg     <= {LOOKS{1'b0}};
       look_doppler_reg  <= {LOOKS{1'b0}};
     end else if (job_clear) begin
       span_reg          <= (job_tr_tag << 1) + (job_gr_tag << 1) + 7'd1;
-      train_end_reg     <= job_tr_tag;
-      guard_end_reg     <= job_tr_tag + (job_gr_tag << 1);
       cut_start_reg     <= job_tr_col + job_gr_col;
       lead_start_reg    <= job_tr_col + (job_gr_col << 1);
       lag_end_reg       <= {1'b0, job_range} - 11'd1 + job_tr_col;
@@ -144,7 +125,6 @@ module anm_os #(
       lead_out_age_reg  <= job_tr_tag - 7'd1;
       lag_in_age_reg    <= job_tr_tag + (job_gr_tag << 1);
       lag_out_age_reg   <= (job_tr_tag << 1) + (job_gr_tag << 1);
-      rank_reg          <= job_rank;
       for (item = 0; item < LOOKS; item = item + 1) begin
         look_rank_reg[item] <= job_rank && ({{(32 - `ANM_NLOOK_W) {1'b0}}, job_looks} > item);
         look_doppler_reg[item] <= job_two_d && (job_td != 4'd0) &&
@@ -188,15 +168,16 @@ module anm_os #(
     end
   end
 
-  // Blanked cells in the arms after each step, ready in stage 2. We keep the
-  // flags of the last span of lead cells per look and count those at ages 0
-  // to Tr-1 (leading arm) and Tr+2Gr+1 to 2Tr+2Gr (lagging arm). Each step
-  // adds the new cell and the cell entering the lagging arm and drops the
-  // cells leaving both arms, read at ages fixed for the job.
+  // Blanked cells in the arms after each step, ready in stage 2, which give
+  // each look its own n. We keep the flags of the last span of lead cells per
+  // look and count those at ages 0 to Tr-1 (leading arm) and Tr+2Gr+1 to
+  // 2Tr+2Gr (lagging arm). Each step adds the new cell and the cell entering
+  // the lagging arm and drops the cells leaving both arms, read at ages fixed
+  // for the job.
   localparam HISTORY = 2 * MAX_TR + 2 * MAX_GR + 1;
 
   reg     [    HISTORY-1:0] blank_history_reg[0:LOOKS-1];
-  reg     [LOOKS*CNT_W-1:0] blank_count;
+  reg     [LOOKS*CNT_W-1:0] blank_count_reg;
   reg     [      LOOKS-1:0] blank_lead_out;
   reg     [      LOOKS-1:0] blank_lag_in;
   reg     [      LOOKS-1:0] blank_lag_out;
@@ -227,9 +208,9 @@ module anm_os #(
         blank_history_reg[item] <= s1_lead_reg[item][LEAD_W-1] ?
             {{(HISTORY - 1) {1'b0}}, s1_blank_reg[item]} :
             {blank_history_reg[item][HISTORY-2:0], s1_blank_reg[item]};
-        blank_count[item*CNT_W+:CNT_W] <= s1_lead_reg[item][LEAD_W-1] ?
+        blank_count_reg[item*CNT_W+:CNT_W] <= s1_lead_reg[item][LEAD_W-1] ?
             {{(CNT_W - 1) {1'b0}}, s1_blank_reg[item]} :
-            blank_count[item*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, s1_blank_reg[item]} +
+            blank_count_reg[item*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, s1_blank_reg[item]} +
             {{(CNT_W - 1) {1'b0}}, blank_lag_in[item]} -
             {{(CNT_W - 1) {1'b0}}, blank_lead_out[item]} -
             {{(CNT_W - 1) {1'b0}}, blank_lag_out[item]};
@@ -285,10 +266,10 @@ module anm_os #(
     s3_cut_reg <= s2_cut_reg;
     for (item = 0; item < LOOKS; item = item + 1) begin
       if (look_rank_reg[item]) begin
-        s3_n_reg[item] <= s2_lead_count + s2_lag_count + s2_count - blank_count[item*CNT_W+:CNT_W];
-        s3_range_n_reg[item] <= s2_lead_count + s2_lag_count - blank_count[item*CNT_W+:CNT_W];
+        s3_n_reg[item] <= s2_lead_count + s2_lag_count + s2_count - blank_count_reg[item*CNT_W+:CNT_W];
+        s3_range_n_reg[item] <= s2_lead_count + s2_lag_count - blank_count_reg[item*CNT_W+:CNT_W];
         s3_index_reg[item] <= s2_lead_count[INDEX_W-1:0] + s2_lag_count[INDEX_W-1:0] +
-            s2_count[INDEX_W-1:0] - blank_count[item*CNT_W+:INDEX_W] - one_index;
+            s2_count[INDEX_W-1:0] - blank_count_reg[item*CNT_W+:INDEX_W] - one_index;
       end
     end
   end
@@ -329,7 +310,8 @@ module anm_os #(
     end
   end
 
-  // Steps of a job that ranks nothing go no further than the scan inputs
+  // Steps of a job that ranks nothing go no further than the scan inputs.
+  // Every ranked job ranks look 0, so its flag stands for the job.
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
       s1_valid_reg <= 1'b0;
@@ -337,7 +319,7 @@ module anm_os #(
       s3_valid_reg <= 1'b0;
       s4_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= sc_valid & rank_reg;
+      s1_valid_reg <= sc_valid & look_rank_reg[0];
       s2_valid_reg <= s1_valid_reg;
       s3_valid_reg <= s2_valid_reg;
       s4_valid_reg <= s3_valid_reg & s3_cut_reg;
@@ -447,6 +429,8 @@ module anm_os #(
           .out_flat(doppler_sorted)
       );
 
+      // The select's training and guard ends, Tr and Tr+2Gr, are the values
+      // that arm_max_reg and lag_in_age_reg already hold
       anm_os_select #(
           .DATA_W(WORD_W),
           .SLOTS (SLOTS),
@@ -466,8 +450,8 @@ module anm_os #(
           .in_range_n      (s4_range_n_reg[look]),
           .in_kp           (s4_kp_reg[look]),
           .in_doppler_count(doppler_count_reg),
-          .train_end       (train_end_reg),
-          .guard_end       (guard_end_reg),
+          .train_end       (arm_max_reg),
+          .guard_end       (lag_in_age_reg),
           .value_flat      (value_flat),
           .tag_flat        (tag_flat),
           .live            (live),

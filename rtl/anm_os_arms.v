@@ -10,7 +10,7 @@
 
 module anm_os_arms #(
     parameter SLOTS  = `ANM_SLOTS,
-    parameter SLOT_W = `ANM_LOOK_BUS_W,
+    parameter SLOT_W = `ANM_POWER_W,
     parameter MAX_TD = `ANM_MAX_TD
 ) (
     input  wire [   SLOTS*SLOT_W-1:0] col_data,

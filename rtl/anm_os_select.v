@@ -1,14 +1,10 @@
 // Rank select and k'-smallest sum of one look
 //
-// A training entry is a live slot whose distance from the lead column falls
-// outside the guard band and CUT. A running count over the sorted slots ranks
-// the training entries. We pick the entries ranked k'-T to k' into lanes for
-// the split against the T sorted Doppler words, and sum those ranked up to
-// k'-T in an adder tree that adds two levels a stage twice, reduces the five
-// partial sums left without carry chains, and makes one add. The last stage
-// adds the words the split takes and holds the result until the next CUT.
-// With T of 0 this is the range-only OS and CMLD. Without Doppler words in
-// the job the lanes past k' and the split's Doppler side hold at constants.
+// A running count over the sorted slots ranks the training entries, the live
+// slots outside the guard band and CUT. We pick the entries ranked k'-T to k'
+// into lanes for the split against the T sorted Doppler words, and an adder
+// tree sums those ranked up to k'-T. The last stage adds the words the split
+// takes and holds the result until the next CUT.
 
 `include "anm_defs.vh"
 
@@ -24,7 +20,7 @@ module anm_os_select #(
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        clear,
-    // The job has Doppler words; static for a job
+    // The job has Doppler words, static for a job
     input  wire                        two_d,
     input  wire                        in_valid,
     input  wire [           TAG_W-1:0] in_tag,

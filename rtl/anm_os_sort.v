@@ -10,7 +10,7 @@
 module anm_os_sort #(
     parameter KEY_W  = `ANM_POWER_W + 1,
     parameter COUNT  = 2 * `ANM_MAX_TD,
-    parameter STAGES = 6
+    parameter STAGES = 5
 ) (
     input  wire                   clk,
     input  wire [COUNT*KEY_W-1:0] in_flat,

@@ -1,14 +1,11 @@
 // Rank k' of the union of the range and Doppler lists of one look
 //
-// Lane i holds the range word ranked k'-i and the Doppler list comes sorted.
 // Split j takes the j smallest Doppler words and the k'-j smallest range
 // words, and is right when no word left out is below a word taken. We test
-// every split at once, take the lowest right one, and answer with the larger
-// of its last words. For the sum of the k' smallest we add the range lanes
-// and Doppler words that the split takes beyond rank k'-T, and the caller
-// adds the range words up to that rank. Without Doppler words only split 0
-// can be right, and the tests of the others and the words they would take
-// see constants, so that side holds while split 0 answers.
+// every split at once, take the lowest right one and answer with the larger
+// of its last words. For the sum we add the range lanes and Doppler words that
+// the split takes beyond rank k'-T, and the select adds the range words up to
+// that rank.
 
 `include "anm_defs.vh"
 
@@ -20,9 +17,11 @@ module anm_os_split #(
     parameter SUM_W  = `ANM_CMLD_W
 ) (
     input  wire                        clk,
-    // The job has Doppler words; static for a job
+    // The job has Doppler words, static for a job
     input  wire                        two_d,
+    // Lane i holds the range word ranked k'-i
     input  wire [(MAX_T+1)*DATA_W-1:0] lane_flat,
+    // Doppler keys, sorted
     input  wire [MAX_T*(DATA_W+1)-1:0] doppler_flat,
     input  wire [             T_W-1:0] doppler_count,
     input  wire [           CNT_W-1:0] kp,
@@ -47,7 +46,8 @@ module anm_os_split #(
   genvar i;
 
   // Inputs of the tests against the Doppler words, zero in a job without
-  // them. Lanes past the first are already zero there.
+  // them, so only split 0 can be right there and the other tests hold. Lanes
+  // past the first are already zero in such a job.
   wire [CNT_W-1:0] kp_held = two_d ? kp : {CNT_W{1'b0}};
   wire [CNT_W-1:0] range_n_held = two_d ? range_n : {CNT_W{1'b0}};
   wire [DATA_W-1:0] lane_held = two_d ? lane_flat[DATA_W-1:0] : {DATA_W{1'b0}};

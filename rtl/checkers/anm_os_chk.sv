@@ -1,5 +1,4 @@
-// os checks: scan rules, fixed latency, sorted windows, the rank of every CUT
-// and the paths that hold in jobs that do not read them
+// os checks
 
 `include "anm_defs.vh"
 
@@ -349,8 +348,7 @@ module anm_os_window_chk #(
 endmodule
 /* verilator lint_on DECLFILENAME */
 
-// Split checks of one look: the network found a right split for every CUT
-// whose k' is at most n, and picked one
+// Split checks of one look
 /* verilator lint_off DECLFILENAME */
 module anm_os_select_chk #(
     parameter int CNT_W  = 7,
@@ -377,10 +375,7 @@ module anm_os_select_chk #(
 endmodule
 /* verilator lint_on DECLFILENAME */
 
-// Rank checks of every CUT against its own training words. We take the range
-// words from the window entries in the cycle the select reads them, and the
-// Doppler words from the scan column in the cycle os holds them, and judge
-// the bundle by counting and sorting those words, never by ranks or splits.
+// Rank of every CUT against its own training words
 /* verilator lint_off DECLFILENAME */
 module anm_os_rank_chk #(
     parameter int MAX_TR = 32,
@@ -515,7 +510,9 @@ module anm_os_rank_chk #(
   end
 
   // Training words of the CUT at the select input, each range column taken
-  // once, then the ring that carries them to the bundle
+  // once, then the ring that carries them to the bundle. We judge the bundle
+  // by counting and sorting these words, never by the design's ranks or
+  // splits.
   word_t ring_word_reg[DEPTH][LOOKS][MAX_N];
   int ring_n_reg[DEPTH][LOOKS];
   int ring_kp_reg[DEPTH][LOOKS];
@@ -871,14 +868,7 @@ module anm_os_rank_chk #(
 endmodule
 /* verilator lint_on DECLFILENAME */
 
-// Held paths. A job that does not rank holds the windows, the select and
-// the stage registers of every look; a look at or above L holds them in a
-// ranked job; and the Doppler side of a look, its column registers, arms,
-// sorting network, the select's lanes past the first and the split's Doppler
-// tests, holds outside the 2D jobs with Doppler words. Which paths a job
-// reads comes from the job settings here, not from the design's own enables.
-// A held register keeps its value, X included, from a few cycles after the
-// job starts, when the steps of the previous job have left the pipeline.
+// Held paths of the jobs and looks that do not read them
 /* verilator lint_off DECLFILENAME */
 module anm_os_hold_chk #(
     parameter int MAX_TR = 32,
@@ -957,6 +947,8 @@ module anm_os_hold_chk #(
     end
   end
 
+  // Paths the job reads, from the job settings rather than the design's own
+  // enables
   logic settled;
   logic ranked;
   logic doppler;
@@ -973,50 +965,50 @@ module anm_os_hold_chk #(
   end
 
   // Each register group as it was in the cycle before
-  logic [SHARED_W-1:0] shared_was;
-  logic [LOOKS-1:0][LEAD_W-1:0] lead_was;
-  logic [LOOKS-1:0][LEAD_W-1:0] lead_late_was;
-  logic [LOOKS-1:0] lead_blank_was;
-  logic [LOOKS-1:0] lead_use_was;
-  logic [LOOKS-1:0][SLOTS-1:0] history_was;
-  logic [LOOKS-1:0][COUNTS_W-1:0] counts_was;
-  logic [LOOKS-1:0][SLOTS*WORD_W-1:0] window_value_was;
-  logic [LOOKS-1:0][SLOTS*TAG_W-1:0] window_tag_was;
-  logic [LOOKS-1:0][4*SLOTS-1:0] window_flags_was;
-  logic [LOOKS-1:0][PEND_W-1:0] window_pend_was;
-  logic [LOOKS-1:0][2*SLOTS*WORD_W-1:0] select_value_was;
-  logic [LOOKS-1:0][SLOTS*(CNT_W+1)-1:0] select_rank_was;
-  logic [LOOKS-1:0][SELECT_W-1:0] select_out_was;
-  logic [LOOKS*LOOK_W-1:0] os_look_was;
-  logic [LOOKS-1:0][COLUMN_W-1:0] column_was;
-  logic [LOOKS-1:0][MAX_T*KEY_W-1:0] arms_was;
-  logic [LOOKS-1:0][MAX_T*KEY_W-1:0] sorted_was;
-  logic [LOOKS-1:0][MAX_T*WORD_W-1:0] lanes_was;
-  logic [LOOKS-1:0][SPLIT_WORDS_W-1:0] split_words_was;
-  logic [LOOKS-1:0][SPLIT_SUMS_W-1:0] split_sums_was;
+  logic [SHARED_W-1:0] shared_was_reg;
+  logic [LOOKS-1:0][LEAD_W-1:0] lead_was_reg;
+  logic [LOOKS-1:0][LEAD_W-1:0] lead_late_was_reg;
+  logic [LOOKS-1:0] lead_blank_was_reg;
+  logic [LOOKS-1:0] lead_use_was_reg;
+  logic [LOOKS-1:0][SLOTS-1:0] history_was_reg;
+  logic [LOOKS-1:0][COUNTS_W-1:0] counts_was_reg;
+  logic [LOOKS-1:0][SLOTS*WORD_W-1:0] window_value_was_reg;
+  logic [LOOKS-1:0][SLOTS*TAG_W-1:0] window_tag_was_reg;
+  logic [LOOKS-1:0][4*SLOTS-1:0] window_flags_was_reg;
+  logic [LOOKS-1:0][PEND_W-1:0] window_pend_was_reg;
+  logic [LOOKS-1:0][2*SLOTS*WORD_W-1:0] select_value_was_reg;
+  logic [LOOKS-1:0][SLOTS*(CNT_W+1)-1:0] select_rank_was_reg;
+  logic [LOOKS-1:0][SELECT_W-1:0] select_out_was_reg;
+  logic [LOOKS*LOOK_W-1:0] os_look_was_reg;
+  logic [LOOKS-1:0][COLUMN_W-1:0] column_was_reg;
+  logic [LOOKS-1:0][MAX_T*KEY_W-1:0] arms_was_reg;
+  logic [LOOKS-1:0][MAX_T*KEY_W-1:0] sorted_was_reg;
+  logic [LOOKS-1:0][MAX_T*WORD_W-1:0] lanes_was_reg;
+  logic [LOOKS-1:0][SPLIT_WORDS_W-1:0] split_words_was_reg;
+  logic [LOOKS-1:0][SPLIT_SUMS_W-1:0] split_sums_was_reg;
 
   always_ff @(posedge clk) begin
-    shared_was       <= shared;
-    lead_was         <= lead;
-    lead_late_was    <= lead_late;
-    lead_blank_was   <= lead_blank;
-    lead_use_was     <= lead_use;
-    history_was      <= history;
-    counts_was       <= counts;
-    window_value_was <= window_value;
-    window_tag_was   <= window_tag;
-    window_flags_was <= window_flags;
-    window_pend_was  <= window_pend;
-    select_value_was <= select_value;
-    select_rank_was  <= select_rank;
-    select_out_was   <= select_out;
-    os_look_was      <= os_look;
-    column_was       <= column;
-    arms_was         <= arms;
-    sorted_was       <= sorted;
-    lanes_was        <= lanes;
-    split_words_was  <= split_words;
-    split_sums_was   <= split_sums;
+    shared_was_reg       <= shared;
+    lead_was_reg         <= lead;
+    lead_late_was_reg    <= lead_late;
+    lead_blank_was_reg   <= lead_blank;
+    lead_use_was_reg     <= lead_use;
+    history_was_reg      <= history;
+    counts_was_reg       <= counts;
+    window_value_was_reg <= window_value;
+    window_tag_was_reg   <= window_tag;
+    window_flags_was_reg <= window_flags;
+    window_pend_was_reg  <= window_pend;
+    select_value_was_reg <= select_value;
+    select_rank_was_reg  <= select_rank;
+    select_out_was_reg   <= select_out;
+    os_look_was_reg      <= os_look;
+    column_was_reg       <= column;
+    arms_was_reg         <= arms;
+    sorted_was_reg       <= sorted;
+    lanes_was_reg        <= lanes;
+    split_words_was_reg  <= split_words;
+    split_sums_was_reg   <= split_sums;
   end
 
   // Groups that moved, compared with === so that a held X counts as held
@@ -1025,19 +1017,19 @@ module anm_os_hold_chk #(
   logic [LOOKS-1:0] doppler_moved;
 
   always_comb begin
-    shared_moved = shared !== shared_was;
+    shared_moved = shared !== shared_was_reg;
     for (int l = 0; l < LOOKS; l++) begin
-      range_moved[l] = lead[l] !== lead_was[l] || lead_late[l] !== lead_late_was[l] ||
-          lead_blank[l] !== lead_blank_was[l] || lead_use[l] !== lead_use_was[l] ||
-          history[l] !== history_was[l] || counts[l] !== counts_was[l] ||
-          window_value[l] !== window_value_was[l] || window_tag[l] !== window_tag_was[l] ||
-          window_flags[l] !== window_flags_was[l] || window_pend[l] !== window_pend_was[l] ||
-          select_value[l] !== select_value_was[l] || select_rank[l] !== select_rank_was[l] ||
-          select_out[l] !== select_out_was[l] ||
-          os_look[l*LOOK_W+:LOOK_W] !== os_look_was[l*LOOK_W+:LOOK_W];
-      doppler_moved[l] = column[l] !== column_was[l] || arms[l] !== arms_was[l] ||
-          sorted[l] !== sorted_was[l] || lanes[l] !== lanes_was[l] ||
-          split_words[l] !== split_words_was[l] || split_sums[l] !== split_sums_was[l];
+      range_moved[l] = lead[l] !== lead_was_reg[l] || lead_late[l] !== lead_late_was_reg[l] ||
+          lead_blank[l] !== lead_blank_was_reg[l] || lead_use[l] !== lead_use_was_reg[l] ||
+          history[l] !== history_was_reg[l] || counts[l] !== counts_was_reg[l] ||
+          window_value[l] !== window_value_was_reg[l] || window_tag[l] !== window_tag_was_reg[l] ||
+          window_flags[l] !== window_flags_was_reg[l] || window_pend[l] !== window_pend_was_reg[l] ||
+          select_value[l] !== select_value_was_reg[l] || select_rank[l] !== select_rank_was_reg[l] ||
+          select_out[l] !== select_out_was_reg[l] ||
+          os_look[l*LOOK_W+:LOOK_W] !== os_look_was_reg[l*LOOK_W+:LOOK_W];
+      doppler_moved[l] = column[l] !== column_was_reg[l] || arms[l] !== arms_was_reg[l] ||
+          sorted[l] !== sorted_was_reg[l] || lanes[l] !== lanes_was_reg[l] ||
+          split_words[l] !== split_words_was_reg[l] || split_sums[l] !== split_sums_was_reg[l];
     end
   end
 
@@ -1060,7 +1052,7 @@ module anm_os_hold_chk #(
 
   // The held paths are seen held and the used ones seen moving
   c_hold_unranked :
-  cover property (@(posedge clk) disable iff (!rst_n) settled && !ranked && shared_was != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) settled && !ranked && shared_was_reg != '0);
   c_hold_doppler_1d :
   cover property (@(posedge clk) disable iff (!rst_n) settled && ranked && !doppler && range_moved[0]);
   c_hold_looks :
@@ -1206,7 +1198,7 @@ bind anm_os anm_os_hold_chk #(
     }),
     .counts({
       {
-        blank_count[3*CNT_W+:CNT_W],
+        blank_count_reg[3*CNT_W+:CNT_W],
         s3_n_reg[3],
         s3_range_n_reg[3],
         s3_index_reg[3],
@@ -1216,7 +1208,7 @@ bind anm_os anm_os_hold_chk #(
         s4_kp_reg[3]
       },
       {
-        blank_count[2*CNT_W+:CNT_W],
+        blank_count_reg[2*CNT_W+:CNT_W],
         s3_n_reg[2],
         s3_range_n_reg[2],
         s3_index_reg[2],
@@ -1226,7 +1218,7 @@ bind anm_os anm_os_hold_chk #(
         s4_kp_reg[2]
       },
       {
-        blank_count[1*CNT_W+:CNT_W],
+        blank_count_reg[1*CNT_W+:CNT_W],
         s3_n_reg[1],
         s3_range_n_reg[1],
         s3_index_reg[1],
@@ -1236,7 +1228,7 @@ bind anm_os anm_os_hold_chk #(
         s4_kp_reg[1]
       },
       {
-        blank_count[0*CNT_W+:CNT_W],
+        blank_count_reg[0*CNT_W+:CNT_W],
         s3_n_reg[0],
         s3_range_n_reg[0],
         s3_index_reg[0],

@@ -1,5 +1,4 @@
-// Formal wrapper: the sorted window stays sorted and holds exactly the span,
-// with the blanked cells and those outside the map void
+// Formal wrapper of the sorted window
 
 `include "anm_defs.vh"
 
@@ -23,27 +22,27 @@ module anm_os_formal (
 
   // Window size: registers with no initial value that hold, so the solver
   // picks them once for the whole run
-  logic [1:0] tr;
-  logic [1:0] gr;
+  logic [1:0] tr_reg;
+  logic [1:0] gr_reg;
   logic [TAG_W-1:0] span;
 
   always_ff @(posedge clk) begin
-    tr <= tr;
-    gr <= gr;
+    tr_reg <= tr_reg;
+    gr_reg <= gr_reg;
   end
 
-  assign span = TAG_W'(2 * tr + 2 * gr + 1);
+  assign span = TAG_W'(2 * tr_reg + 2 * gr_reg + 1);
 
   // Blank flag of each column, free at a job start and fixed until the next
-  logic [31:0] blank;
+  logic [31:0] blank_reg;
 
   always_ff @(posedge clk) begin
-    if (clear_in) blank <= blank_in;
+    if (clear_in) blank_reg <= blank_in;
   end
 
   always_comb begin
-    assume (tr >= 2'd1 && tr <= 2'(MAX_TR));
-    assume (gr <= 2'(MAX_GR));
+    assume (tr_reg >= 2'd1 && tr_reg <= 2'(MAX_TR));
+    assume (gr_reg <= 2'(MAX_GR));
   end
 
   // Reset in the first cycle
@@ -81,7 +80,7 @@ module anm_os_formal (
   // The window takes a cell only where it is in the map and unblanked
   logic lead_valid;
 
-  assign lead_valid = in_map_in && !blank[col];
+  assign lead_valid = in_map_in && !blank_reg[col];
 
   always_comb begin
     if (step_in && !first_in) begin

@@ -1,21 +1,18 @@
-// Formal wrapper: Doppler sort and rank select against a brute-force count
+// Formal wrapper of the Doppler sort and rank select
 
 `include "anm_defs.vh"
 
-// Three-bit words, seven slots (Tr up to 2 with Gr up to 1 fills them) and
-// four Doppler words (Td up to 2) unless the proof sets them. CHECK picks the
-// properties: 1 the rank and counts, 2 the sum, 0 both. A job without
-// Doppler words (two_d_in low, fixed for the run) has a count of zero and a
-// held sort input, and the select's lanes past the first and the split's
-// Doppler side must then hold at constants while the range words answer.
 module anm_os_select_formal #(
     parameter int DATA_W = 3,
+    // Tr up to 2 with Gr up to 1
     parameter int SLOTS  = 7,
     parameter int TAG_W  = 4,
+    // Td up to 2
     parameter int MAX_T  = 4,
     parameter int T_W    = 3,
     parameter int CNT_W  = 4,
     parameter int SUM_W  = 7,
+    // Properties: 1 the rank and counts, 2 the sum, 0 both
     parameter int CHECK  = 0
 ) (
     input logic                        clk,

@@ -1,4 +1,4 @@
-// Formal wrapper: the sorting network orders its keys and keeps them
+// Formal wrapper of the sorting network
 
 module anm_os_sort_formal #(
     parameter int COUNT  = 16,

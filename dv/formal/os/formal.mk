@@ -1,7 +1,4 @@
-# Sorted window proof, unbounded by k-induction, and its reach check. The
-# select proofs: rank, sum, sorting network and compare, each by
-# k-induction of depth 10, and their reach check (select.sby says at which
-# sizes). Together they take a little over two minutes on two cores.
+# Sorted window and select proofs
 
 FORMAL_JOBS += formal-os
 

@@ -1,8 +1,4 @@
-# Sorted window at nine slots (Tr up to 3, Gr up to 1) and 3-bit values.
-# prove: k-induction of depth 3, an unbounded proof. reach: covers a full
-# window taking a step, one holding equal values and a void cell, and one
-# taking a step while it holds a blanked cell of the map. The blank flags
-# are free per column at each job start.
+# Sorted window proof
 
 [tasks]
 prove

@@ -1,13 +1,4 @@
-# Doppler sort and rank select of one look against brute-force references.
-# rank: n, k' and the k'-th smallest by counting, with the sort feeding the
-# select, at seven slots (Tr up to 2 with Gr up to 1), four Doppler words
-# (Td up to 2) and 3-bit words. sum: the sum of the k' smallest at five
-# slots and 2-bit words. network: the full 16-key sorting network of five
-# stages on one-bit keys, which by the 0-1 principle covers every key width.
-# compare: one compare-and-swap at the full 33-bit key.
-# All four are k-induction proofs of depth 10, so unbounded, as every
-# register is set by the last eight cycles of input. reach: covers the top
-# split, a full window taken whole and the range words running out.
+# Doppler sort and rank select proofs
 
 [tasks]
 rank
@@ -19,9 +10,13 @@ reach
 [options]
 rank: mode prove
 sum: mode prove
+# One-bit keys are enough for the network, because of the 0-1 principle, and
+# compare covers the full key width
 network: mode prove
 compare: mode prove
 reach: mode cover
+# Every register is set by the last eight cycles of input, so induction at
+# depth 10 is unbounded
 depth 10
 reach: depth 14
 timeout 600

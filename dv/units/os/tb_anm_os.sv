@@ -1,4 +1,4 @@
-// Unit testbench of anm_os against a sort of every CUT's training words
+// anm_os unit testbench
 
 `include "anm_defs.vh"
 
