@@ -2,14 +2,10 @@
 //
 // Each look turns its window sums into a noise estimate and runs the
 // division-free test CUT*m*2^16 >= T[n]*Z against its own copy of the job's
-// threshold row. In the Detect and Alone clutter map modes the clutter tests
-// from cmap are then ANDed with, or put in place of, the per-look and pooled
-// decisions, and a look blanked in the CUT column is cleared. The looks are
-// fused by k-of-L, or pooled into one test against the pooled threshold
-// region, which a blanked look vetoes, and the SNR inputs of the looks that
-// took part are summed. In stagger mode there is no fusion, the fused bit is
-// look 0's decision and the SNR sums are look 0's alone. Everything runs at a
-// fixed latency, one cell a cycle.
+// threshold row. The per-look decisions then take the clutter tests and the
+// blanking, and are fused by k-of-L or replaced by one test of the pooled
+// estimate. The SNR sums of the looks that took part go out beside the
+// decisions, and everything runs at a fixed latency, one cell a cycle.
 
 `include "anm_defs.vh"
 
@@ -23,7 +19,7 @@ module anm_decide (
     input  wire                                     job_clear,
     input  wire                                     sh_wr_en,
     input  wire                                     sh_wr_pooled,
-    input  wire [                              8:0] sh_wr_addr,
+    input  wire [                  `ANM_PIDX_W-1:0] sh_wr_addr,
     input  wire [                `ANM_TENTRY_W-1:0] sh_wr_data,
     input  wire                                     ws_valid,
     input  wire [               `ANM_DOPPLER_W-1:0] ws_row,
@@ -114,7 +110,7 @@ module anm_decide (
   reg     [            15:0] weight_a_reg;
   reg     [            15:0] weight_b_reg;
   reg     [       LOOKS-1:0] look_en_reg;
-  reg     [             2:0] fuse_k_reg;
+  reg     [`ANM_NLOOK_W-1:0] fuse_k_reg;
   reg                        pooled_reg;
   reg                        cm_detect_reg;
   reg                        cm_alone_reg;
@@ -398,7 +394,8 @@ module anm_decide (
   end
 
   // Per-look decisions take their clutter gating and their blanking, and
-  // then wait for the pooled test. A look at or above L never declares.
+  // then wait for the pooled test. Detect ANDs the clutter test in and Alone
+  // puts it in place of the spatial one. A look at or above L never declares.
   reg [LOOKS-1:0] mask_wait_reg[LOOK_DECIDE_STAGE+1:POOL_DECIDE_STAGE];
   wire [LOOKS-1:0] spatial_mask = mask_wait_reg[CM_GATE_STAGE-1];
   wire [LOOKS-1:0] clutter_mask = cm_alone_reg ? (cm_look_pass_reg & look_en_reg) :
@@ -413,6 +410,7 @@ module anm_decide (
     end
   end
 
+  // Pooled decision, which a blanked look in the job vetoes
   wire pool_clutter = cm_pool_wait_reg[POOL_DECIDE_STAGE];
   wire pool_tested = cm_alone_reg ? pool_clutter : cm_detect_reg ? (pool_declare && pool_clutter) :
       pool_declare;
@@ -482,10 +480,10 @@ module anm_decide (
     end
   end
 
-  // Fusion
-  reg [LOOKS-1:0] mask_reg;
-  reg             fused_reg;
-  reg [      2:0] declare_count;
+  // Fusion, or look 0's decision alone in stagger mode
+  reg [       LOOKS-1:0] mask_reg;
+  reg                    fused_reg;
+  reg [`ANM_NLOOK_W-1:0] declare_count;
 
   always @* begin
     declare_count = 3'd0;
@@ -505,9 +503,10 @@ module anm_decide (
     end
   end
 
-  // SNR sums over the looks that took part, in pairs ahead of the outputs.
-  // The set of looks is registered a stage early, so that the wide masks
-  // below start from a register of their own.
+  // SNR sums over the looks that took part, in pairs ahead of the outputs,
+  // which in stagger mode is look 0 alone. The set of looks is registered a
+  // stage early, so that the wide masks below start from a register of their
+  // own.
   reg [LOOKS-1:0] part_reg;
 
   always @(posedge clk) begin

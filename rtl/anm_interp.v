@@ -1,18 +1,17 @@
 // Parabolic peak offset along one axis
 //
-// The offset of the vertex through (-1, left), (0, centre), (1, right) is
-// (right - left) / (2 * (2*centre - left - right)) bins. We form it only
-// when the centre is at least both neighbours and the curvature is
-// negative, which keeps it within half a bin, and divide with one restoring
-// quotient bit a stage. The result has OFFSET_FRAC fraction bits, is rounded
-// to nearest, and appears INTERP_LATENCY = 16 cycles after the inputs. With
-// SPLIT set, for wide values, every carry chain is cut in halves a stage
-// apart, which adds OFFSET_FRAC + 3 cycles.
+// The vertex through (-1, left), (0, centre) and (1, right) lies
+// (right - left) / (2 * (2*centre - left - right)) bins from the centre. We
+// form it only when the centre is at least both neighbours and the curvature
+// is negative, which keeps it within half a bin, and divide with one restoring
+// quotient bit a stage.
 
 `include "anm_defs.vh"
 
 module anm_interp #(
     parameter VALUE_W = `ANM_FUSED_W,
+    // Cuts every carry chain of a wide value in halves, at OFFSET_FRAC + 3
+    // more cycles
     parameter SPLIT   = 0
 ) (
     input  wire                     clk,
@@ -254,7 +253,7 @@ module anm_interp #(
     end
   endgenerate
 
-  // Round and sign
+  // Round to nearest and sign, 16 cycles after the inputs without SPLIT
   wire [QUOT_W-1:0] rounded = (quot_reg[STEPS] + 1'b1) >> 1;
   wire [`ANM_OFFSET_W-1:0] magnitude = {{(`ANM_OFFSET_W - QUOT_W) {1'b0}}, rounded};
 

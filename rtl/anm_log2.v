@@ -1,16 +1,15 @@
 // Pipelined base-2 logarithm of an unsigned integer
 //
 // The integer part is the leading-one position. The bits below the leading
-// one index a 64-entry table of log2(1 + m), and the next 12 bits
-// interpolate linearly to the following entry. The result is valid five
-// cycles after the input and is don't-care for a zero input. FRAC_W must
-// match the generated table.
+// one index a 64-entry table of log2(1 + m), and the next 12 bits interpolate
+// linearly to the following entry.
 
 `include "anm_defs.vh"
 
 module anm_log2 #(
     parameter IN_W   = 41,
     parameter EXP_W  = 6,
+    // Must match the generated table
     parameter FRAC_W = 18
 ) (
     input  wire              clk,
@@ -29,7 +28,7 @@ module anm_log2 #(
 
   integer i;
 
-  // Leading one
+  // Leading one. The result for a zero input is a don't-care.
   reg [EXP_W-1:0] lead;
   always @(*) begin
     lead = {EXP_W{1'b0}};
@@ -104,6 +103,7 @@ module anm_log2 #(
     s5_exp_reg  <= s4_exp_reg;
   end
 
+  // Result five cycles after the input
   assign exponent = s5_exp_reg;
   assign fraction = s5_frac_reg;
 

@@ -1,15 +1,14 @@
-// Pipelined threshold test: CUT*m*2^SHIFT >= T*Z
+// Pipelined threshold multiply-compare
 //
-// T*Z is built from eight 24x8 partial products, summed in pairs over three
-// stages, and compared in the fifth. The CUT side is two narrow partial
-// products summed in the second stage and shifted by 16, or by 30 for the
-// weighted estimator whose Z carries 14 fraction bits.
+// We test CUT*m*2^16 >= T*Z, or CUT*m*2^30 >= T*Z for the weighted estimator,
+// whose Z carries 14 fraction bits. T*Z is built from eight 24x8 partial
+// products summed in pairs, and the CUT side from two narrow partial products.
 
 `include "anm_defs.vh"
 
 module anm_mulcmp #(
     parameter CUT_W = `ANM_POWER_W,
-    parameter M_W   = 7,
+    parameter M_W   = `ANM_NIDX_W,
     parameter Z_W   = 55,
     parameter T_W   = `ANM_TENTRY_W
 ) (

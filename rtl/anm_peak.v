@@ -1,16 +1,11 @@
 // Local-maximum filter, interpolation offsets and SNR of declared cells
 //
-// Every decided cell enters a fixed pipeline of PEAK_LATENCY cycles. The
-// fused powers arrive one column ahead of the cell, so we keep the two
-// previous columns to form the 3x3 neighbourhood, and we keep the fused
-// decisions of the previous row and of row 0 for the scan-order tie rule.
-// A range neighbour whose column has other blanked looks than the CUT's is
-// treated as a position outside the map.
-// In stagger mode each look filters its own power. The fused lane then
-// carries look 0's power, lanes 1 to 3 compare the raw words of their look,
-// and a neighbour whose column is blanked for the lane's look is left out.
-// Cells that any lane keeps leave on pk_* with their offsets and SNR, and the
-// frame's last cell raises pk_frame_end.
+// Every decided cell runs through a fixed pipeline that compares it with its
+// 3x3 neighbourhood of fused powers and forms its range and Doppler offsets and
+// its SNR. The fused powers arrive one column ahead of the cell, so we keep the
+// two previous columns, and we keep the fused decisions of the previous row and
+// of row 0 for the scan-order tie rule. In stagger mode the fused lane carries
+// look 0's power and lanes 1 to 3 filter the raw words of their own look.
 
 `include "anm_defs.vh"
 

@@ -1,15 +1,11 @@
 // Row buffer and scan controller
 //
-// Each of the slots is a one-port RAM holding one Doppler row, two cells of
-// all four looks a word. Fill index i is written into slot i mod SLOTS, from
-// integ words for the first D indices and from map read-back beats after
-// that, always by read-modify-write. A blanking job takes every index from
-// read-back. Once fill index c+2W is complete the scan of CUT row c steps its
-// lead column once a cycle while det_room is high, reading the CUT slot at the
-// lead column and the other window slots one column behind the range window. A
-// step whose CUT lies in the map also waits for cm_room, because it takes one
-// clutter word per look. Every step looks up the blanking flags of its lead
-// column.
+// Each slot is a one-port RAM holding one Doppler row, two cells of all four
+// looks a word, and fill index i goes into slot i mod SLOTS by
+// read-modify-write. The first D indices come from integ and the rest are read
+// back from the maps. Once fill index c+2W is in, the scan of CUT row c steps
+// its lead column once a cycle, reading the CUT slot at the lead column and the
+// other window slots at column r+1.
 
 `include "anm_defs.vh"
 
@@ -195,6 +191,7 @@ module anm_rowbuf #(
   reg [1:0] beat_pair_reg;
   reg [`ANM_DATA_W-1:0] beat_data_reg;
 
+  // A blanking job has no cube phase and reads every fill index back
   wire cube_phase = (fill_index_reg < cube_total_reg);
   wire back_phase = !cube_phase && (fill_index_reg < fill_total_reg);
   wire fill_slot_held = |(fill_slot_reg & slot_is_full);
@@ -300,6 +297,9 @@ module anm_rowbuf #(
   // col_reg runs one ahead of the CUT column r, so r lies in 0..R-1 exactly
   // when col_reg is positive (its top bit is the sign)
   wire cut_in_map = !col_reg[COL_W] && (col_reg[COL_W-1:0] != {COL_W{1'b0}});
+
+  // A step waits for det_room. One whose CUT lies in the map also waits for
+  // cm_room, because it takes one clutter word per look.
   wire step_fire = window_ready && det_room && (cm_room || !cut_in_map) && !scan_done_reg &&
       !unwind && !job_clear;
   wire step_first = (lead_col_reg == {COL_W{1'b0}});
@@ -460,7 +460,6 @@ module anm_rowbuf #(
   reg [DOPPLER_W-1:0] s1_row_reg;
   reg [COL_W-1:0] s1_lead_col_reg;
   reg s1_lead_valid_reg;
-  reg s1_lead_odd_reg;
   reg s1_col_valid_reg;
   reg s1_col_odd_reg;
   reg [SLOTS-1:0] s1_cut_reg;
@@ -486,7 +485,6 @@ module anm_rowbuf #(
       s1_row_reg        <= scan_row_reg;
       s1_lead_col_reg   <= lead_col_reg;
       s1_lead_valid_reg <= lead_valid;
-      s1_lead_odd_reg   <= lead_col_reg[0];
       s1_col_valid_reg  <= col_valid;
       s1_col_odd_reg    <= col_reg[0];
       s1_cut_reg        <= cut_rot_reg;
@@ -549,13 +547,13 @@ module anm_rowbuf #(
       sc_lead_blank_reg <= (lead_show && blank_reg) ? bl_flags : {`ANM_MAX_LOOKS{1'b0}};
       if (!lead_show) begin
         sc_lead_data_reg <= {CELL_W{1'b0}};
-      end else if (s1_lead_odd_reg) begin
+      end else if (s1_lead_col_reg[0]) begin
         sc_lead_data_reg <= lead_hold_reg;
       end else begin
         sc_lead_data_reg <= lead_rdata[CELL_W-1:0];
       end
     end
-    if (lead_show && !s1_lead_odd_reg) begin
+    if (lead_show && !s1_lead_col_reg[0]) begin
       lead_hold_reg <= lead_rdata[RAM_W-1:CELL_W];
     end
   end

@@ -1,10 +1,9 @@
 // Detection SNR in Q8.8 dB without a divider
 //
-// We take log2 of the CUT sum, the cell count and the noise sum, subtract
-// the constant log2 of the look count, and scale by 2560*log10(2) to get
-// 256ths of a dB. A zero CUT sum or cell count gives the smallest code and a
-// zero noise sum the largest. The code appears SNR_LATENCY cycles after the
-// inputs.
+// We take log2 of the CUT sum, the cell count and the noise sum, subtract the
+// log2 of the look count, and scale by 2560*log10(2) to get 256ths of a dB. A
+// zero CUT sum or cell count gives the smallest code and a zero noise sum the
+// largest.
 
 `include "anm_defs.vh"
 

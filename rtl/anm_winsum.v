@@ -1,15 +1,11 @@
 // Window sums
 //
-// For every CUT of the scan we form the range arm sums U and V, the Doppler
-// arm sums A and B of the CUT column, their censored versions and counts, and
-// the fused power of rows c-1, c and c+1 at column r+1. A blanked lead cell
-// stays out of its look's range sums, and the fused power leaves out the looks
-// blanked in its own column. In stagger mode the fused power is look 0's word
-// alone, and every look's raw words of those three rows go out beside it for
-// the per-look filter. The range sums run in
-// one small engine per look on the lead stream, the column sums come from
-// pipelined adder trees over the slots, and both meet at a fixed latency from
-// the scan step that carries lead column r+Gr+Tr.
+// For every CUT we form the range arm sums U and V, the Doppler arm sums A and
+// B, their censored copies and counts, and the fused power of rows c-1, c and
+// c+1 at column r+1. The range sums run in one small engine per look on the
+// lead stream, and the Doppler sums come from pipelined adder trees over the
+// slots. Both meet at a fixed latency from the scan step that carries lead
+// column r+Gr+Tr.
 
 `include "anm_defs.vh"
 
@@ -311,6 +307,7 @@ module anm_winsum (
     end
   end
 
+  // Fused power over the enabled looks, which in stagger mode is look 0 alone
   function [FP_W-1:0] fuse;
     input [LOOKS*WORD_W-1:0] words;
     input [LOOKS-1:0] enable;

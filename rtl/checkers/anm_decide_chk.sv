@@ -1,5 +1,4 @@
-// Decision checks: fixed latency, look count, clutter gating, blanking and fusion rules, stagger
-// mode, shadow loads, held datapaths
+// Decision checks
 
 `include "anm_defs.vh"
 
@@ -21,7 +20,7 @@ module anm_decide_chk #(
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                sh_wr_en,
     input logic                                sh_wr_pooled,
-    input logic [                         8:0] sh_wr_addr,
+    input logic [             `ANM_PIDX_W-1:0] sh_wr_addr,
     input logic                                ws_valid,
     input logic                                ws_fp_valid,
     input logic [         `ANM_LOOK_BUS_W-1:0] ws_lp_prev,
@@ -67,8 +66,8 @@ module anm_decide_chk #(
   assign looks = int'(job_cfg[`ANM_JOB_LOOKS]);
   assign fuse_k = int'(job_cfg[`ANM_JOB_FUSE_K]);
   assign pooled = job_cfg[`ANM_JOB_POOLED];
-  assign cm_detect = (job_cfg[`ANM_JOB_CM_MODE] == 3'd3);
-  assign cm_alone = (job_cfg[`ANM_JOB_CM_MODE] == 3'd4);
+  assign cm_detect = (job_cfg[`ANM_JOB_CM_MODE] == `ANM_CM_DETECT);
+  assign cm_alone = (job_cfg[`ANM_JOB_CM_MODE] == `ANM_CM_ALONE);
   assign stagger = job_cfg[`ANM_JOB_ST_MODE];
 
   logic [`ANM_MAX_LOOKS-1:0] look_set;
@@ -271,12 +270,12 @@ module anm_decide_chk #(
   logic [     `ANM_MAX_LOOKS*OS_W-1:0] os_before_reg;
   logic [`ANM_MAX_LOOKS*LOOK_IN_W-1:0] look_before_reg;
   logic [                  POOL_W-1:0] pool_before_reg;
-  logic no_go_so_before_reg;
-  logic no_weighted_before_reg;
-  logic no_cc_before_reg;
-  logic no_os_before_reg;
-  logic no_pooled_before_reg;
-  logic [`ANM_MAX_LOOKS-1:0] idle_look_before_reg;
+  logic                                no_go_so_before_reg;
+  logic                                no_weighted_before_reg;
+  logic                                no_cc_before_reg;
+  logic                                no_os_before_reg;
+  logic                                no_pooled_before_reg;
+  logic [          `ANM_MAX_LOOKS-1:0] idle_look_before_reg;
 
   always_ff @(posedge clk) begin
     cross_before_reg       <= cross_operands;

@@ -1,5 +1,4 @@
-// Peak checker: input order, detection count, frame end, field ranges, blanked columns and the
-// per-look lanes of stagger mode
+// Peak checks
 
 `include "anm_defs.vh"
 

@@ -1,4 +1,4 @@
-// anm_rowbuf assertions
+// Row buffer checks
 
 `include "anm_defs.vh"
 

@@ -1,5 +1,4 @@
-// Window sum checks: scan bundle rules, fixed latency, running sums, blanking, per-look powers,
-// held paths
+// Window sum checks
 
 `include "anm_defs.vh"
 
@@ -387,11 +386,11 @@ endmodule
 // The per-look running sum checker sits with the unit checker
 /* verilator lint_off DECLFILENAME */
 module anm_winsum_look_chk #(
-    parameter int DATA_W = 32,
-    parameter int SUM_W  = 37,
-    parameter int CNT_W  = 6,
-    parameter int MAX_TR = 32,
-    parameter int MAX_GR = 4,
+    parameter int DATA_W = `ANM_POWER_W,
+    parameter int SUM_W  = `ANM_RSUM_W,
+    parameter int CNT_W  = `ANM_RCNT_W,
+    parameter int MAX_TR = `ANM_MAX_TR,
+    parameter int MAX_GR = `ANM_MAX_GR,
     parameter int LEN_W  = 6
 ) (
     input logic              clk,

@@ -24,12 +24,12 @@ module anm_rowbuf_formal #(
     input logic mapbk_valid_in,
     input logic det_room_in,
     input logic cm_room_in,
-    input logic [3:0] bl_flags_in,
+    input logic [`ANM_MAX_LOOKS-1:0] bl_flags_in,
 
     // Job fields, used at job_clear only
-    input logic [2:0] looks_in,
-    input logic [9:0] range_in,
-    input logic [8:0] doppler_in,
+    input logic [`ANM_NLOOK_W-1:0] looks_in,
+    input logic [`ANM_RANGE_W-1:0] range_in,
+    input logic [`ANM_DOPPLER_W-1:0] doppler_in,
     input logic [5:0] tr_in,
     input logic [2:0] gr_in,
     input logic [3:0] td_in,
@@ -98,9 +98,9 @@ module anm_rowbuf_formal #(
 
   // Our copy of the job
   logic job_reg;
-  logic [2:0] looks_reg;
-  logic [9:0] range_reg;
-  logic [8:0] doppler_reg;
+  logic [`ANM_NLOOK_W-1:0] looks_reg;
+  logic [`ANM_RANGE_W-1:0] range_reg;
+  logic [`ANM_DOPPLER_W-1:0] doppler_reg;
   logic [5:0] tr_reg;
   logic [2:0] gr_reg;
   logic [4:0] half_reg;

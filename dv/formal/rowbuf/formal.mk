@@ -1,4 +1,4 @@
-# Row buffer slot ownership proof, unbounded by k-induction, and its reach runs
+# Row buffer proof
 
 FORMAL_JOBS += formal-rowbuf
 

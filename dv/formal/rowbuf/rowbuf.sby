@@ -1,12 +1,4 @@
-# Row buffer slot ownership at 8 slots with any legal job of 1 to 4 looks,
-# R up to 16, D up to 12, Tr up to 4, Gr up to 2, W = max(Td+Gd, 1) up to 3
-# and blanking on or off (with blanking every fill index is read back),
-# cleared and restarted at any time, unwinding at any time, and free
-# det_room, cm_room, blanking flags and source handshakes. prove: k-induction
-# of depth 4, unbounded. The reach tasks fix a job of W = 3, D = 7, R = 3 and
-# one look and expect their goal to fail within 100 cycles: the frame reuses
-# slots and ends with all slots free, the same after a job cleared
-# mid-frame, and the same with blanking on.
+# Row buffer slot ownership at small sizes
 
 [tasks]
 prove
@@ -17,6 +9,8 @@ reach_blank
 [options]
 prove: mode prove
 prove: depth 4
+# A reach task passes when its goal shows up as a failed assertion within
+# 100 cycles
 reach_frame: mode bmc
 reach_frame: depth 100
 reach_frame: expect fail

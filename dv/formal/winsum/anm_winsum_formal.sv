@@ -1,5 +1,4 @@
-// Formal wrapper: the running sums of one look equal the recomputed window of
-// the unblanked cells
+// Running sums of one look against the recomputed window
 
 `include "anm_defs.vh"
 
@@ -24,24 +23,24 @@ module anm_winsum_formal #(
 
   // Window and row size: registers with no initial value that hold, so the
   // solver picks them once for the whole run
-  logic [1:0] tr;
-  logic [1:0] gr;
-  logic [3:0] range_size;
+  logic [1:0] tr_reg;
+  logic [1:0] gr_reg;
+  logic [3:0] range_size_reg;
 
   // Blank flag of each column, free but fixed for the job like the range
-  logic [MAX_R-1:0] blank;
+  logic [MAX_R-1:0] col_blank_reg;
 
   always_ff @(posedge clk) begin
-    tr         <= tr;
-    gr         <= gr;
-    range_size <= range_size;
-    blank      <= blank;
+    tr_reg         <= tr_reg;
+    gr_reg         <= gr_reg;
+    range_size_reg <= range_size_reg;
+    col_blank_reg  <= col_blank_reg;
   end
 
   always_comb begin
-    assume (tr >= 2'd1 && tr <= 2'(MAX_TR));
-    assume (gr <= 2'(MAX_GR));
-    assume (range_size >= 4'(2 * (tr + gr) + 1) && range_size <= 4'(MAX_R));
+    assume (tr_reg >= 2'd1 && tr_reg <= 2'(MAX_TR));
+    assume (gr_reg <= 2'(MAX_GR));
+    assume (range_size_reg >= 4'(2 * (tr_reg + gr_reg) + 1) && range_size_reg <= 4'(MAX_R));
   end
 
   // Lead column of the row, restarting after the last step
@@ -58,9 +57,9 @@ module anm_winsum_formal #(
   // CUT, and a cell outside the map has the word 0
   assign step       = step_in;
   assign first      = (col_reg == '0);
-  assign last       = (col_reg == 5'(range_size) - 5'd1 + 5'(gr) + 5'(tr));
-  assign in_map     = (col_reg < 5'(range_size));
-  assign lead_blank = in_map && blank[col_reg[2:0]];
+  assign last       = (col_reg == 5'(range_size_reg) - 5'd1 + 5'(gr_reg) + 5'(tr_reg));
+  assign in_map     = (col_reg < 5'(range_size_reg));
+  assign lead_blank = in_map && col_blank_reg[col_reg[2:0]];
   assign lead_valid = in_map && !lead_blank;
   assign lead_word  = in_map ? lead_data : '0;
 
@@ -86,11 +85,11 @@ module anm_winsum_formal #(
       .clk       (clk),
       .step      (step),
       .first     (first),
-      .len_front (tr + gr - 2'd1),
-      .len_guard (gr + 2'd1),
-      .len_train (tr),
-      .tap_lag   (gr - 2'd1),
-      .lag_at_cut(gr == 2'd0),
+      .len_front (tr_reg + gr_reg - 2'd1),
+      .len_guard (gr_reg + 2'd1),
+      .len_train (tr_reg),
+      .tap_lag   (gr_reg - 2'd1),
+      .lag_at_cut(gr_reg == 2'd0),
       .lead_data (lead_word),
       .lead_term (lead_valid ? lead_data : '0),
       .lead_valid(lead_valid),
@@ -165,17 +164,17 @@ module anm_winsum_formal #(
     exp_cut = '0;
     exp_cut_blank = 1'b0;
     for (int i = 0; i < SPAN; i++) begin
-      if (i < int'(tr)) begin
+      if (i < int'(tr_reg)) begin
         exp_v   = exp_v + SUM_W'(value[i]);
         exp_nv  = exp_nv + CNT_W'(valid[i]);
         exp_vc  = exp_vc + (keep[i] ? SUM_W'(value[i]) : '0);
         exp_ncv = exp_ncv + CNT_W'(keep[i]);
       end
-      if (i == int'(tr) + int'(gr)) begin
+      if (i == int'(tr_reg) + int'(gr_reg)) begin
         exp_cut       = word[i];
         exp_cut_blank = blanked[i];
       end
-      if (i > int'(tr) + 2 * int'(gr) && i <= 2 * int'(tr) + 2 * int'(gr)) begin
+      if (i > int'(tr_reg) + 2 * int'(gr_reg) && i <= 2 * int'(tr_reg) + 2 * int'(gr_reg)) begin
         exp_u   = exp_u + SUM_W'(value[i]);
         exp_nu  = exp_nu + CNT_W'(valid[i]);
         exp_uc  = exp_uc + (keep[i] ? SUM_W'(value[i]) : '0);
@@ -227,8 +226,8 @@ module anm_winsum_formal #(
   always_ff @(posedge clk) begin
     if (REACH == 1) begin
       r_row :
-      assert (!(checked_reg && tr == 2'(MAX_TR) && gr == 2'(MAX_GR) &&
-                        range_size == 4'(MAX_R) && nu == CNT_W'(MAX_TR) &&
+      assert (!(checked_reg && tr_reg == 2'(MAX_TR) && gr_reg == 2'(MAX_GR) &&
+                        range_size_reg == 4'(MAX_R) && nu == CNT_W'(MAX_TR) &&
                         nv == CNT_W'(MAX_TR - 1) && ncu != nu && u != '0 &&
                         want_cut_blank_reg && cut != '0));
     end

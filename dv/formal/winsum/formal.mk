@@ -1,4 +1,4 @@
-# Running sums of one look against the recomputed window, unbounded (PDR), and a reach run
+# Window sum proof
 
 # Put first in the proof list, whatever the order the fragments are read in:
 # its PDR run is the longest single process of make formal, so it starts at

@@ -1,8 +1,4 @@
-# Running sums of one look at Tr <= 2, Gr <= 1, R <= 8 and 2-bit cells, with a
-# blank flag per column.
-# prove: abc pdr, unbounded. reach: expects its goal to fail within 30
-# cycles, a step of a row of 8 cells at Tr = 2 and Gr = 1 with the lagging arm
-# full, a censored cell, a blanked cell in the leading arm and a blanked CUT.
+# Window sums of one look at small sizes
 
 [tasks]
 prove
@@ -12,6 +8,8 @@ reach
 prove: mode prove
 reach: mode bmc
 reach: depth 30
+# The reach task passes when its goal shows up as a failed assertion within
+# 30 cycles
 reach: expect fail
 timeout 600
 

@@ -1,4 +1,4 @@
-// Unit testbench of anm_winsum against window sums recomputed from the map
+// anm_winsum unit testbench
 
 `include "anm_defs.vh"
 

@@ -1,5 +1,4 @@
-# Window sum unit test, in the simulator from reset and from a random start
-# state, and in make test-full also under Verilator from a random start state
+# Window sum unit test
 
 UNIT_TESTS += test-winsum
 FULL_UNIT_TESTS += test-winsum-verilator
