@@ -1,12 +1,11 @@
-// Clutter map: prefetch, clutter tests, update and write-back
+// Clutter map
 //
-// The scan may issue a step whose CUT is in the map only when every look has
-// an unclaimed clutter word and the write staging has room for the cell, and
-// cm_room says so from registers alone. Eighteen cycles after its step the cell
-// arrives from winsum, reads its words from the look FIFOs, and goes through
-// the clutter tests (results to decide at a fixed latency) and the update,
-// whose words are staged and written back chunk by chunk. A blanked cell
-// keeps the word it read, which is zero in Init.
+// We keep a clutter level per cell and look in memory, test the scan's cells
+// against it and write the updated level back. The words are prefetched
+// chunk by chunk into per-look FIFOs, and cm_room holds the scan back until
+// every look has an unclaimed word and the write staging has a place for the
+// cell. A cell takes its words when it arrives from winsum, and its updated
+// words are staged and written back chunk by chunk.
 
 `include "anm_defs.vh"
 
@@ -76,7 +75,7 @@ module anm_cmap #(
   localparam [CHUNK_CELLS_W-1:0] CHUNK_LAST_CELL = CHUNK_LAST_WORD[CHUNK_CELLS_W-1:0];
   localparam [SLOT_W:0] SLOTS = 2;
 
-  // Stage plan (cycles after ws_valid): words read in 0, selected in 1,
+  // Stages (cycles after ws_valid): words read in 0, selected in 1,
   // tests and update start in 2, updated words staged in 5, and the pass
   // bits leave in 12.
   localparam TEST_STAGE = 2;
@@ -243,7 +242,7 @@ module anm_cmap #(
   end
 
   // Prefetch and FIFOs
-  wire [LOOKS*WORD_W-1:0] word;
+  wire [LOOKS*WORD_W-1:0] update_word;
   wire [LOOKS*WORD_W-1:0] test_word;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the checker
@@ -278,7 +277,7 @@ module anm_cmap #(
       .has_two     (has_two),
       .cell_read   (cell_valid && reads_reg),
       .cell_row_end(cell_row_end),
-      .cell_word   (word),
+      .cell_word   (update_word),
       .test_load   (test_load),
       .test_word   (test_word),
       .credit      (credit),
@@ -291,19 +290,19 @@ module anm_cmap #(
   anm_cmap_update #(
       .PASS_DELAY(PASS_DELAY)
   ) u_update (
-      .clk       (clk),
-      .shift     (shift_reg),
-      .tc        (tc_reg),
-      .look_tc   (look_tc_reg),
-      .look_en   (look_en_reg),
-      .update_cut(cut_reg[TEST_STAGE]),
-      .blank     (blank_reg[TEST_STAGE]),
-      .word      (word),
-      .cut       (test_cut_reg),
-      .test_word (test_word),
-      .new_word  (new_word),
-      .look_pass (cm_look_pass),
-      .pool_pass (cm_pool_pass)
+      .clk        (clk),
+      .shift      (shift_reg),
+      .tc         (tc_reg),
+      .look_tc    (look_tc_reg),
+      .look_en    (look_en_reg),
+      .update_cut (cut_reg[TEST_STAGE]),
+      .blank      (blank_reg[TEST_STAGE]),
+      .update_word(update_word),
+      .test_cut   (test_cut_reg),
+      .test_word  (test_word),
+      .new_word   (new_word),
+      .look_pass  (cm_look_pass),
+      .pool_pass  (cm_pool_pass)
   );
 
   reg [UPDATE_CYCLES:1] update_valid_reg;

@@ -4,7 +4,7 @@
 // after taking its beats from that look's FIFO credit, so every returning
 // beat has a place. Beats come back in request order and a small tracker
 // tells each one its look. The scan claims words in lockstep over the looks,
-// and a cell reads its words 18 cycles later, when it arrives from winsum.
+// and a cell reads its words when it arrives from winsum.
 
 `include "anm_defs.vh"
 

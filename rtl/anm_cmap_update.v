@@ -1,12 +1,11 @@
-// Clutter tests and the clutter level update
+// Clutter tests and clutter level update
 //
-// Each look tests CUT*2^32 >= Tc*floor(C/2^16) on a multiply-compare, and
-// the pooled test does the same on the sums over the looks. The update
+// Each look tests CUT*2^32 >= Tc*floor(C/2^16) on its own multiply-compare,
+// and the pooled test does the same on the sums over the looks. The update
 // C' = C + floor((CUT*2^32 - C)/2^s) is done in 32-bit halves over three
-// stages, and a zero shift gives the Init value CUT*2^32 when C is zero.
-// A blanked cell keeps C, and the clutter tests ignore the blanking. The
-// tests take their own copies of the CUTs and words, which stay at zero in
-// jobs without clutter tests.
+// stages, and a blanked cell takes a zero step so that it keeps C. The tests
+// run on their own copies of the CUTs and words, which stay at zero in jobs
+// without clutter tests.
 
 `include "anm_defs.vh"
 
@@ -21,9 +20,9 @@ module anm_cmap_update #(
     input  wire [               `ANM_MAX_LOOKS-1:0] look_en,
     input  wire [   `ANM_MAX_LOOKS*`ANM_WORD_W-1:0] update_cut,
     input  wire [               `ANM_MAX_LOOKS-1:0] blank,
-    input  wire [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] word,
-    // Copies of the CUTs and words for the clutter tests
-    input  wire [   `ANM_MAX_LOOKS*`ANM_WORD_W-1:0] cut,
+    input  wire [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] update_word,
+    // Copies for the clutter tests
+    input  wire [   `ANM_MAX_LOOKS*`ANM_WORD_W-1:0] test_cut,
     /* verilator lint_off UNUSEDSIGNAL */
     // The tests drop the fraction bits of C
     input  wire [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] test_word,
@@ -60,8 +59,8 @@ module anm_cmap_update #(
   generate
     for (g = 0; g < LOOKS; g = g + 1) begin : g_look
       wire [ CUT_W-1:0] cut_in = update_cut[g*CUT_W+:CUT_W];
-      wire [WORD_W-1:0] c_in = word[g*WORD_W+:WORD_W];
-      wire [ CUT_W-1:0] test_cut_in = cut[g*CUT_W+:CUT_W];
+      wire [WORD_W-1:0] c_in = update_word[g*WORD_W+:WORD_W];
+      wire [ CUT_W-1:0] test_cut_in = test_cut[g*CUT_W+:CUT_W];
       wire [   Z_W-1:0] test_z = test_word[g*WORD_W+C_DROP+:Z_W];
 
       // Difference CUT*2^32 - C, the high half picked by the low borrow
@@ -110,7 +109,7 @@ module anm_cmap_update #(
 
       assign new_word[g*WORD_W+:WORD_W] = new_reg;
 
-      // Per-look test
+      // Per-look test, blind to the blanking
       wire declare;
 
       anm_cmap_mulcmp #(
@@ -148,8 +147,8 @@ module anm_cmap_update #(
 
   always @(posedge clk) begin
     for (stage = 0; stage < 2; stage = stage + 1) begin
-      pair_cut_reg[stage] <= {1'b0, cut[2*stage*CUT_W+:CUT_W]} +
-          {1'b0, cut[(2*stage+1)*CUT_W+:CUT_W]};
+      pair_cut_reg[stage] <= {1'b0, test_cut[2*stage*CUT_W+:CUT_W]} +
+          {1'b0, test_cut[(2*stage+1)*CUT_W+:CUT_W]};
       pair_low_reg[stage] <= {1'b0, test_word[2*stage*WORD_W+C_DROP+:Z_HALF_W]} +
           {1'b0, test_word[(2*stage+1)*WORD_W+C_DROP+:Z_HALF_W]};
       pair_high_reg[2*stage] <= test_word[2*stage*WORD_W+C_DROP+Z_HALF_W+:Z_HALF_W];

@@ -1,13 +1,11 @@
 // Doppler ambiguity resolution of stagger jobs
 //
-// During the scan the look-0 detections are listed and the other looks'
-// detections are sorted into per-range match tables. Once the frame's last
-// cell has passed, the resolve pass reads the list in order, fetches each
-// entry's candidates from ranges r-1, r and r+1 one a cycle per look, tries
-// the fold hypotheses one a cycle and sends the entry as a record to gather.
-// The next entry's fetch runs during the current entry's hypotheses. An
-// entry's hypotheses start only while gather has room, and the record
-// reaches gather within 30 cycles of that start.
+// During the scan we list the look-0 detections and sort the other looks'
+// detections into per-range match tables. Once the frame's last cell has
+// passed, the resolve pass reads the list in order, fetches each entry's
+// candidates from ranges r-1, r and r+1, tries the fold hypotheses one a
+// cycle and sends the entry to gather as a record. The next entry's fetch
+// runs during the current entry's hypotheses.
 
 `include "anm_defs.vh"
 
@@ -90,13 +88,13 @@ module anm_dres #(
   localparam BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam LIST_ADDR_W = $clog2(MAX_CAP);
   localparam CUT_ADDR_W = INDEX_W + SLOT_W;
-  localparam WORD = `ANM_WORD_W;
+  localparam WORD_W = `ANM_WORD_W;
   localparam COUNT_W = `ANM_ST_COUNT_W;
   localparam K_TABLE_W = LOOKS * HYPS * POS_W;
 
   // List entry fields
   localparam E_CUT_LSB = 0;
-  localparam E_CUT_ZERO = E_CUT_LSB + WORD;
+  localparam E_CUT_ZERO = E_CUT_LSB + WORD_W;
   localparam E_NOISE_ZERO = E_CUT_ZERO + 1;
   localparam E_BLANK_LSB = E_NOISE_ZERO + 1;
   localparam E_MASK_LSB = E_BLANK_LSB + `ANM_MAX_LOOKS;
@@ -218,6 +216,8 @@ module anm_dres #(
   wire scanning = smode_reg && (pass_reg == PASS_SCAN) && !unwind;
   wire issue = (pass_reg == PASS_ISSUE) && !unwind && (entry_reg != list_count) && det_room &&
                (front_reg != FRONT_LIMIT);
+  // An entry starts only while gather has room, and its record reaches gather
+  // within 30 cycles of the start, well inside the margin of det_room
   wire start = fetch_ready && (gap_reg == {HYP_W{1'b0}}) && det_room && !unwind;
 
   always @(posedge clk) begin
@@ -287,7 +287,7 @@ module anm_dres #(
   wire [LOOKS*CANDS-1:0] fetch_valid;
   wire [LOOKS-1:0] cut_rd_en;
   wire [LOOKS*CUT_ADDR_W-1:0] cut_rd_addr;
-  wire [LOOKS*WORD-1:0] cut_rd_data;
+  wire [LOOKS*WORD_W-1:0] cut_rd_data;
 
   wire [ENTRY_W-1:0] pk_entry = {
     pk_row,
@@ -299,7 +299,7 @@ module anm_dres #(
     pk_blank,
     pk_noise_zero,
     pk_cut_zero,
-    pk_cut[WORD-1:0]
+    pk_cut[WORD_W-1:0]
   };
 
   anm_dres_store #(
@@ -317,7 +317,7 @@ module anm_dres #(
       .ins_row       (pk_row),
       .ins_col       (pk_col),
       .ins_entry     (pk_entry),
-      .ins_cut       (pk_cut[`ANM_LOOK_BUS_W-1:WORD]),
+      .ins_cut       (pk_cut[`ANM_LOOK_BUS_W-1:WORD_W]),
       .list_count    (list_count),
       .list_overflow (list_overflow),
       .table_overflow(table_overflow),
@@ -666,7 +666,7 @@ module anm_dres #(
   reg [LOOKS-1:0] out_matched_reg;
   reg [LOOKS*`ANM_MATCH_D_W-1:0] out_match_d_reg;
   reg [LOOKS*`ANM_STEP_W-1:0] out_match_step_reg;
-  reg [LOOKS*WORD-1:0] out_cut_reg;
+  reg [LOOKS*WORD_W-1:0] out_cut_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -702,7 +702,7 @@ module anm_dres #(
         out_match_d_reg[l*`ANM_MATCH_D_W+:`ANM_MATCH_D_W] <= {
           {(`ANM_MATCH_D_W - D_W) {1'b0}}, o1_match_d_reg[l*D_W+:D_W]
         };
-        out_cut_reg[l*WORD+:WORD] <= o1_matched_reg[l] ? cut_rd_data[l*WORD+:WORD] : {WORD{1'b0}};
+        out_cut_reg[l*WORD_W+:WORD_W] <= o1_matched_reg[l] ? cut_rd_data[l*WORD_W+:WORD_W] : {WORD_W{1'b0}};
       end
     end
   end
@@ -721,7 +721,7 @@ module anm_dres #(
   assign dr_cut_zero = out_entry_reg[E_CUT_ZERO];
   assign dr_roff = out_entry_reg[E_ROFF_LSB+:`ANM_OFFSET_W];
   assign dr_doff = out_entry_reg[E_DOFF_LSB+:`ANM_OFFSET_W];
-  assign dr_cut = {out_cut_reg, out_entry_reg[E_CUT_LSB+:WORD]};
+  assign dr_cut = {out_cut_reg, out_entry_reg[E_CUT_LSB+:WORD_W]};
   assign dr_state = out_state_reg;
   assign dr_fold = out_fold_reg;
   assign dr_nacc = out_nacc_reg;

@@ -4,9 +4,7 @@
 // predicted position is compared with the 24 candidates of each look, the
 // smallest circular distance is found by a registered tree that keeps the
 // first candidate on a tie, and the last stage keeps the best accepted
-// hypothesis of the entry. An entry starts with its base positions and
-// brings its candidates one cycle later, and the next entry may start no
-// sooner than its hypothesis count after the previous one.
+// hypothesis of the entry.
 
 `include "anm_defs.vh"
 
@@ -88,7 +86,8 @@ module anm_dres_match #(
 
   wire [Q_W-1:0] q_value = {doppler, {FRAC_W{1'b0}}};
 
-  // Hypothesis issue
+  // Hypothesis issue. A start restarts the count, so the next entry must
+  // wait until the previous one has issued all of its hypotheses.
   reg active_reg;
   reg [HYP_W-1:0] hyp_reg;
   reg [POS_W-1:0] base_reg[0:LOOKS-1];

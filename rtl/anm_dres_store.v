@@ -1,13 +1,12 @@
-// Look-0 list, per-look match tables and the candidate fetch of the stagger scan
+// Look-0 list and match tables of the resolve unit
 //
 // During the scan every look-0 detection below the cap is appended to the
 // list, and every detection of looks 1 to 3 takes the next of eight slots of
-// its range in that look's table. The slot counts sit in flops, split into
-// three banks by r mod 3 so that ranges r-1, r and r+1 are read in one cycle,
-// and each stored detection's d and CUT go to single-port RAMs at
-// {range, slot}. In the resolve pass the fetch reads the valid slots of an
-// entry's three ranges one a cycle per look into the candidate buffer. The
-// RAMs are written only during the scan and read only afterwards.
+// its range in that look's table. The slot counts sit in flops banked by
+// r mod 3, so ranges r-1, r and r+1 are read in one cycle, and each stored
+// detection's d and CUT go to single-port RAMs at {range, slot}. In the
+// resolve pass the fetch reads the valid slots of an entry's three ranges
+// one a cycle per look into the candidate buffer.
 
 `include "anm_defs.vh"
 
@@ -80,7 +79,7 @@ module anm_dres_store #(
   localparam LIST_ADDR_W = $clog2(MAX_CAP);
   localparam [31:0] LIST_ENTRIES = MAX_CAP;
   localparam [`ANM_RECCNT_W-1:0] LIST_DEPTH = LIST_ENTRIES[`ANM_RECCNT_W-1:0];
-  localparam WORD = `ANM_WORD_W;
+  localparam WORD_W = `ANM_WORD_W;
   localparam NEAR = `ANM_ST_NEAR;
   localparam CANDS = `ANM_ST_CANDS;
   localparam CAND_W = $clog2(CANDS);
@@ -101,7 +100,7 @@ module anm_dres_store #(
   reg [D_W-1:0] ins1_row_reg;
   reg [INDEX_W-1:0] ins1_col_reg;
   reg [ENTRY_W-1:0] ins1_entry_reg;
-  reg [LOOKS*WORD-1:0] ins1_cut_reg;
+  reg [LOOKS*WORD_W-1:0] ins1_cut_reg;
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
@@ -140,7 +139,7 @@ module anm_dres_store #(
   reg [BANK_ADDR_W-1:0] ins2_third_reg;
   reg [1:0] ins2_bank_reg;
   reg [ENTRY_W-1:0] ins2_entry_reg;
-  reg [LOOKS*WORD-1:0] ins2_cut_reg;
+  reg [LOOKS*WORD_W-1:0] ins2_cut_reg;
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
@@ -180,7 +179,7 @@ module anm_dres_store #(
   reg [BANKS-1:0] ins3_bank_reg;
   reg [BANK_DEPTH-1:0] ins3_select_reg;
   reg [ENTRY_W-1:0] ins3_entry_reg;
-  reg [LOOKS*WORD-1:0] ins3_cut_reg;
+  reg [LOOKS*WORD_W-1:0] ins3_cut_reg;
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
@@ -454,7 +453,9 @@ module anm_dres_store #(
         assign table_rd_count[(g*BANKS+b)*COUNT_W+:COUNT_W] = rd_count_reg;
       end
 
-      // d and CUT of each stored detection, at {range, slot}
+      // d and CUT of each stored detection, at {range, slot}. The RAMs are
+      // written only during the scan and read only after it, so a write never
+      // meets a read.
       wire [CUT_ADDR_W-1:0] ins_addr = {ins3_col_reg, ins_slot};
       wire d_rd = read_valid_reg[g];
       wire [CUT_ADDR_W-1:0] d_addr = slot_write[g] ? ins_addr : read_addr_reg[g];
@@ -476,7 +477,7 @@ module anm_dres_store #(
       );
 
       anm_ram_sp #(
-          .WIDTH (WORD),
+          .WIDTH (WORD_W),
           .DEPTH (CUT_DEPTH),
           .ADDR_W(CUT_ADDR_W)
       ) u_cut_ram (
@@ -484,8 +485,8 @@ module anm_dres_store #(
           .en   (slot_write[g] || cut_rd),
           .we   (slot_write[g]),
           .addr (cut_addr),
-          .wdata(ins3_cut_reg[g*WORD+:WORD]),
-          .rdata(cut_rd_data[g*WORD+:WORD])
+          .wdata(ins3_cut_reg[g*WORD_W+:WORD_W]),
+          .rdata(cut_rd_data[g*WORD_W+:WORD_W])
       );
 
       // Buffer and valid bits of the look

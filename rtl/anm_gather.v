@@ -1,13 +1,12 @@
-// Detection queue, cap, snapshot copy and record writes
+// Detection records and snapshot copies
 //
 // Detections below the cap wait in the detection queue. The issuer takes one
 // at a time, forms each look's cube cell address with a shift-add, and asks
 // for the snapshot write and the cube read, then the record write. The data
 // path forwards snapshot beats to the writer in request order and appends
 // each record beat, so the issuer can run a few detections ahead of the
-// data. A detection is counted once all of its write acks are back. In
-// stagger mode the detections are the resolved look-0 entries from dres, and
-// a matched look takes its snapshot from its own matched cell.
+// data. In stagger mode the detections are the resolved look-0 entries from
+// dres, and a matched look takes its snapshot from its own matched cell.
 
 `include "anm_defs.vh"
 
@@ -529,7 +528,8 @@ module anm_gather (
   assign wr_data_valid = wd_valid_reg;
   assign wr_data = wd_data_reg;
 
-  // Completion count, acks return in request order
+  // Completion count. A detection counts once all of its write acks are
+  // back, and they return in request order.
   reg [ `ANM_NLOOK_W-1:0] ack_look_reg;
   reg [`ANM_RECCNT_W-1:0] record_count_reg;
   always @(posedge clk) begin

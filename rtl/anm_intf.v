@@ -1,4 +1,4 @@
-// Interference detection: column sums, column tests, flags and mask writes
+// Interference detector
 //
 // In a blanking job each pass-1 map word is clipped to Pc and added into its
 // column sum with a read-modify-write of one RAM word that holds the four

@@ -1,8 +1,9 @@
-// Column tests of the interference detector, every look of one column a cycle
+// Column tests of the interference detector
 //
-// A column's four sums come from one RAM word. Cross mode compares each look
-// with the smallest sum of the other looks, found from two pair minima, and
-// Absolute mode with the job's Nf*D. Each look then has its own pipelined
+// A column's four sums come from one RAM word, and every look of the column
+// is tested in the same cycle. Cross mode compares each look with the
+// smallest sum of the other looks, found from two pair minima, and Absolute
+// mode with the job's Nf*D. Each look then has its own pipelined
 // F*2^32 >= Ti*(Z*2^16) test, which is F*2^16 >= Ti*Z.
 
 `include "anm_defs.vh"

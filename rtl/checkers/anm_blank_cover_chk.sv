@@ -1,4 +1,4 @@
-// Cover points of the test plan for interference blanking
+// Interference blanking cover points
 
 `include "anm_defs.vh"
 
@@ -20,10 +20,10 @@ module anm_blank_cover_chk (
     input logic [`ANM_ERR_SRC_W-1:0] wr_err_source,
 
     // Passes
-    input logic                   rd0_cmd_valid,
-    input logic                   rd0_cmd_ready,
-    input logic [`ANM_RTAG_W-1:0] rd0_cmd_tag,
-    input logic                   intf_done,
+    input logic                     rd0_cmd_valid,
+    input logic                     rd0_cmd_ready,
+    input logic [  `ANM_RTAG_W-1:0] rd0_cmd_tag,
+    input logic                     intf_done,
     input logic [`ANM_NBLANK_W-1:0] blank_count,
 
     // Decided cells
@@ -127,8 +127,7 @@ module anm_blank_cover_chk (
   cover property (@(posedge clk) disable iff (!rst_n)
       dc_valid && !job_pooled && (dc_blank != '0) && (dc_mask != '0));
   c_blank_pooled_suppressed :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      dc_valid && job_pooled && (dc_blank != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) dc_valid && job_pooled && (dc_blank != '0));
   c_blank_neighbour_differs :
   cover property (@(posedge clk) disable iff (!rst_n)
       dc_valid && dc_fused && job_filter && (dc_col != '0) && (dc_blank != prev_blank_reg));

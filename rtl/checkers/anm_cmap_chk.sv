@@ -1,5 +1,4 @@
-// Clutter map checks: request order, FIFO credits, claims, words, update,
-// tests, staging, idle and cover points
+// Clutter map checks
 
 `include "anm_defs.vh"
 
@@ -39,15 +38,15 @@ module anm_cmap_chk (
     input logic fifo_room,
     input logic stage_room,
     input logic slot_free,
-    input logic [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] test_word,
-    input logic [`ANM_MAX_LOOKS*`ANM_WORD_W-1:0] test_cut,
+    input logic [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] update_word,
+    input logic [`ANM_MAX_LOOKS*`ANM_WORD_W-1:0] update_cut,
     input logic new_valid,
     input logic [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] new_word,
     // First registers of the update and the tests
     input logic [`ANM_MAX_LOOKS*`ANM_WORD_W-1:0] cell_cut,
     input logic [`ANM_MAX_LOOKS-1:0] cell_blank,
-    input logic [`ANM_MAX_LOOKS*`ANM_WORD_W-1:0] hold_test_cut,
-    input logic [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] hold_test_word
+    input logic [`ANM_MAX_LOOKS*`ANM_WORD_W-1:0] test_cut,
+    input logic [`ANM_MAX_LOOKS*`ANM_CM_WORD_W-1:0] test_word
 );
 
   localparam int Looks = `ANM_MAX_LOOKS;
@@ -265,11 +264,11 @@ module anm_cmap_chk (
   // The offered request is already reserved in the unit's credit, and only
   // looks below L free beats
   int offered[Looks];
-  int freed[Looks];
+  int freed  [Looks];
   always_comb begin
     for (int i = 0; i < Looks; i++) begin
       offered[i] = (rd_cmd_valid && rd_l == i) ? int'(rd_cmd_beats) : 0;
-      freed[i] = (i < looks) ? cell_done : 0;
+      freed[i]   = (i < looks) ? cell_done : 0;
     end
   end
 
@@ -449,14 +448,14 @@ module anm_cmap_chk (
   assert property (@(posedge clk) disable iff (!live) now_valid && reads |-> now_present)
   else $error("cmap: cell arrived before its clutter word");
 
-  a_test_word :
+  a_update_word :
   assert property (@(posedge clk) disable iff (!live)
-      cell_valid[TestStage] |-> test_word == exp_word[TestStage])
+      cell_valid[TestStage] |-> update_word == exp_word[TestStage])
   else $error("cmap: clutter word of the cell differs from the word read");
 
-  a_test_cut :
+  a_update_cut :
   assert property (@(posedge clk) disable iff (!live)
-      cell_valid[TestStage] |-> test_cut == exp_cut[TestStage])
+      cell_valid[TestStage] |-> update_cut == exp_cut[TestStage])
   else $error("cmap: CUT of the cell differs from ws_look");
 
   a_new_valid :
@@ -512,20 +511,20 @@ module anm_cmap_chk (
   logic [`ANM_MAX_LOOKS*CutW-1:0] cell_cut_before_reg;
   logic [`ANM_MAX_LOOKS-1:0] cell_blank_before_reg;
   logic [`ANM_MAX_LOOKS*CutW-1:0] test_cut_before_reg;
+  logic [`ANM_MAX_LOOKS*WordW-1:0] update_word_before_reg;
   logic [`ANM_MAX_LOOKS*WordW-1:0] test_word_before_reg;
-  logic [`ANM_MAX_LOOKS*WordW-1:0] hold_word_before_reg;
   logic no_writes_before_reg;
   logic no_tests_before_reg;
   logic [`ANM_MAX_LOOKS-1:0] look_off_before_reg;
 
   always_ff @(posedge clk) begin
-    cell_cut_before_reg   <= cell_cut;
+    cell_cut_before_reg <= cell_cut;
     cell_blank_before_reg <= cell_blank;
-    test_cut_before_reg   <= hold_test_cut;
-    test_word_before_reg  <= test_word;
-    hold_word_before_reg  <= hold_test_word;
-    no_writes_before_reg  <= rst_n && !writes && !job_clear;
-    no_tests_before_reg   <= rst_n && !tests;
+    test_cut_before_reg <= test_cut;
+    update_word_before_reg <= update_word;
+    test_word_before_reg <= test_word;
+    no_writes_before_reg <= rst_n && !writes && !job_clear;
+    no_tests_before_reg <= rst_n && !tests;
     for (int g = 0; g < `ANM_MAX_LOOKS; g++) begin
       look_off_before_reg[g] <= rst_n && g >= looks && !job_clear;
     end
@@ -540,15 +539,15 @@ module anm_cmap_chk (
   a_test_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       no_tests_before_reg |->
-      {hold_test_cut, hold_test_word} === {test_cut_before_reg, hold_word_before_reg})
+      {test_cut, test_word} === {test_cut_before_reg, test_word_before_reg})
   else $error("cmap: clutter test operands moved in a job without clutter tests");
 
   for (genvar g = 0; g < Looks; g++) begin : g_look_hold
     wire [CutW-1:0] cut_of_look = cell_cut[g*CutW+:CutW];
     wire blank_of_look = cell_blank[g];
-    wire [CutW-1:0] test_cut_of_look = hold_test_cut[g*CutW+:CutW];
-    wire [WordW-1:0] word_of_look = test_word[g*WordW+:WordW];
-    wire [WordW-1:0] test_word_of_look = hold_test_word[g*WordW+:WordW];
+    wire [CutW-1:0] test_cut_of_look = test_cut[g*CutW+:CutW];
+    wire [WordW-1:0] update_word_of_look = update_word[g*WordW+:WordW];
+    wire [WordW-1:0] test_word_of_look = test_word[g*WordW+:WordW];
 
     a_look_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -556,8 +555,8 @@ module anm_cmap_chk (
         (cut_of_look === cell_cut_before_reg[g*CutW+:CutW] || cut_of_look == '0) &&
         (blank_of_look === cell_blank_before_reg[g] || !blank_of_look) &&
         (test_cut_of_look === test_cut_before_reg[g*CutW+:CutW] || test_cut_of_look == '0) &&
-        (word_of_look === test_word_before_reg[g*WordW+:WordW] || word_of_look == '0) &&
-        (test_word_of_look === hold_word_before_reg[g*WordW+:WordW] || test_word_of_look == '0))
+        (update_word_of_look === update_word_before_reg[g*WordW+:WordW] || update_word_of_look == '0) &&
+        (test_word_of_look === test_word_before_reg[g*WordW+:WordW] || test_word_of_look == '0))
     else $error("cmap: operands of look %0d moved beyond the job's looks", g);
   end
 
@@ -766,14 +765,14 @@ bind anm_cmap anm_cmap_chk u_cmap_chk (
     .fifo_room        (fifo_room_reg),
     .stage_room       (stage_room_reg),
     .slot_free        (slot_free),
-    .test_word        (word),
-    .test_cut         (cut_reg[TEST_STAGE]),
+    .update_word      (update_word),
+    .update_cut       (cut_reg[TEST_STAGE]),
     .new_valid        (update_valid_reg[UPDATE_CYCLES]),
     .new_word         (new_word),
     .cell_cut         (cut_reg[1]),
     .cell_blank       (blank_reg[1]),
-    .hold_test_cut    (test_cut_reg),
-    .hold_test_word   (test_word)
+    .test_cut         (test_cut_reg),
+    .test_word        (test_word)
 );
 
 bind anm_cmap_write anm_cmap_write_chk u_cmap_write_chk (

@@ -1,4 +1,4 @@
-// Resolve checker: record order, fold check timing, pass bound, room, unwinding and covers
+// Resolve unit checks
 
 `include "anm_defs.vh"
 

@@ -1,33 +1,32 @@
-// Resolve table checker: one write a slot, the list within the cap, one user a single-port RAM,
-// and the fetch reads only slots written in this job, each once an entry
+// Resolve list and match table checks
 
 `include "anm_defs.vh"
 
 module anm_dres_store_chk #(
     parameter MAX_RANGE = `ANM_MAX_RANGE
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            job_clear,
-    input logic [       `ANM_RECCNT_W-1:0] cap,
-    input logic [       `ANM_RECCNT_W-1:0] list_count,
-    input logic                            list_write,
-    input logic                            list_rd_en,
-    input logic [      `ANM_MAX_LOOKS-2:0] slot_write,
-    input logic [(`ANM_MAX_LOOKS-1)*3-1:0] write_slot,
-    input logic [      `ANM_MAX_LOOKS-2:0] cut_rd_en,
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                job_clear,
+    input logic [                           `ANM_RECCNT_W-1:0] cap,
+    input logic [                           `ANM_RECCNT_W-1:0] list_count,
+    input logic                                                list_write,
+    input logic                                                list_rd_en,
+    input logic [                          `ANM_MAX_LOOKS-2:0] slot_write,
+    input logic [                    (`ANM_MAX_LOOKS-1)*3-1:0] write_slot,
+    input logic [                          `ANM_MAX_LOOKS-2:0] cut_rd_en,
     input logic [(`ANM_MAX_LOOKS-1)*($clog2(MAX_RANGE)+3)-1:0] cut_rd_addr,
-    input logic [      `ANM_MAX_LOOKS-2:0] d_rd_en,
+    input logic [                          `ANM_MAX_LOOKS-2:0] d_rd_en,
     input logic [(`ANM_MAX_LOOKS-1)*($clog2(MAX_RANGE)+3)-1:0] d_rd_addr,
-    input logic                            fetch_load,
-    input logic                            fetch_release,
-    input logic                            fetch_ready,
-    input logic                            fetch_busy,
-    input logic                            table_rd_en,
-    input logic                            ins2_valid_reg,
-    input logic [   $clog2(MAX_RANGE)-1:0] ins2_col_reg,
-    input logic                            ins3_valid_reg,
-    input logic [   $clog2(MAX_RANGE)-1:0] ins3_col_reg
+    input logic                                                fetch_load,
+    input logic                                                fetch_release,
+    input logic                                                fetch_ready,
+    input logic                                                fetch_busy,
+    input logic                                                table_rd_en,
+    input logic                                                ins2_valid_reg,
+    input logic [                       $clog2(MAX_RANGE)-1:0] ins2_col_reg,
+    input logic                                                ins3_valid_reg,
+    input logic [                       $clog2(MAX_RANGE)-1:0] ins3_col_reg
 );
 
   localparam int LOOKS = `ANM_MAX_LOOKS - 1;
@@ -114,7 +113,8 @@ module anm_dres_store_chk #(
       end
     end else begin
       for (int l = 0; l < LOOKS; l++) begin
-        if (d_rd_en[l]) fetched_reg[l][d_rd_addr[ADDR_W*l+3+:ADDR_W-3]][d_rd_addr[ADDR_W*l+:3]] <= 1'b1;
+        if (d_rd_en[l])
+          fetched_reg[l][d_rd_addr[ADDR_W*l+3+:ADDR_W-3]][d_rd_addr[ADDR_W*l+:3]] <= 1'b1;
       end
     end
   end
@@ -146,26 +146,26 @@ endmodule
 bind anm_dres_store anm_dres_store_chk #(
     .MAX_RANGE(MAX_RANGE)
 ) u_anm_dres_store_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .job_clear   (job_clear),
-    .cap         (cap),
-    .list_count  (list_count_reg),
-    .list_write  (list_write),
-    .list_rd_en  (list_rd_en),
-    .slot_write  (slot_write),
-    .write_slot  (write_slot),
-    .cut_rd_en   (cut_rd_en),
-    .cut_rd_addr (cut_rd_addr),
-    .d_rd_en     (read_valid_reg),
-    .d_rd_addr   ({read_addr_reg[2], read_addr_reg[1], read_addr_reg[0]}),
-    .fetch_load  (fetch_load),
-    .fetch_release(fetch_release),
-    .fetch_ready (fetch_ready),
-    .fetch_busy  (fetch_busy_reg),
-    .table_rd_en (table_rd_en),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_clear     (job_clear),
+    .cap           (cap),
+    .list_count    (list_count_reg),
+    .list_write    (list_write),
+    .list_rd_en    (list_rd_en),
+    .slot_write    (slot_write),
+    .write_slot    (write_slot),
+    .cut_rd_en     (cut_rd_en),
+    .cut_rd_addr   (cut_rd_addr),
+    .d_rd_en       (read_valid_reg),
+    .d_rd_addr     ({read_addr_reg[2], read_addr_reg[1], read_addr_reg[0]}),
+    .fetch_load    (fetch_load),
+    .fetch_release (fetch_release),
+    .fetch_ready   (fetch_ready),
+    .fetch_busy    (fetch_busy_reg),
+    .table_rd_en   (table_rd_en),
     .ins2_valid_reg(ins2_valid_reg),
-    .ins2_col_reg(ins2_col_reg),
+    .ins2_col_reg  (ins2_col_reg),
     .ins3_valid_reg(ins3_valid_reg),
-    .ins3_col_reg(ins3_col_reg)
+    .ins3_col_reg  (ins3_col_reg)
 );

@@ -1,4 +1,4 @@
-// Gather checker: handshakes, queue, cap, record count, record position, blank and stagger fields
+// Gather checks
 
 `include "anm_defs.vh"
 

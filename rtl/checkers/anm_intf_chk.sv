@@ -1,4 +1,4 @@
-// Interference detector checker: word order, queue, flags, count and mask writes
+// Interference detector checks
 
 `include "anm_defs.vh"
 
@@ -187,8 +187,8 @@ module anm_intf_chk #(
   // cycle.
   logic [      8*`ANM_IF_SUM_W+7:0] floors_before_reg;
   logic [`ANM_WORD_W+`ANM_LOOK_W:0] rmw_before_reg;
-  logic not_absolute_before_reg;
-  logic off_before_reg;
+  logic                             not_absolute_before_reg;
+  logic                             off_before_reg;
 
   always_ff @(posedge clk) begin
     floors_before_reg       <= floors;

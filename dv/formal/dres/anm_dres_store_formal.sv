@@ -4,6 +4,7 @@
 
 module anm_dres_store_formal #(
     parameter int MAX_RANGE   = 8,
+    // Nine rows let one range see a ninth detection
     parameter int MAX_DOPPLER = 9,
     parameter int MAX_CAP     = 4,
     // The entry width of the resolve unit, row and column on top

@@ -1,15 +1,4 @@
-# List and match tables of the resolve store at MAX_RANGE 8, MAX_DOPPLER 9
-# (so that one range can see a ninth detection), MAX_CAP 4 and the unit's
-# 109-bit list entry. Jobs take any cap of 1 to 4 and any R of 3 to 8, and
-# detections of any set of looks arrive in scan order at most one cell a
-# cycle. job_clear and reset come at any time, and list, count, fetch and
-# CUT reads are free. prove: k-induction of depth 2, unbounded. The reach
-# tasks expect their goal to fail within 24 and 40 cycles: a job started
-# with inserts in flight fills its list to CAP = 4, drops a look-0
-# detection and reads entry 3 back, and look 3 fills the eight slots of a
-# range and drops a ninth detection there. reach_table maps the count
-# memories before the AIGER export, because the trace conversion of abc
-# fails on unmapped memories.
+# Resolve store proof and reach runs
 
 [tasks]
 prove
@@ -17,11 +6,15 @@ reach_list
 reach_table
 
 [options]
+# k-induction, unbounded
 prove: mode prove
 prove: depth 2
+# A job started with inserts in flight fills its list to CAP = 4, drops a
+# look-0 detection and reads entry 3 back
 reach_list: mode bmc
 reach_list: depth 24
 reach_list: expect fail
+# Look 3 fills the eight slots of a range and drops a ninth detection there
 reach_table: mode bmc
 reach_table: depth 40
 reach_table: expect fail
@@ -37,6 +30,8 @@ prove: read_slang -I rtl anm_ram_sp_flat.v rtl/anm_dres_store.v anm_dres_store_f
 reach_list: read_slang -I rtl anm_ram_sp_flat.v rtl/anm_dres_store.v anm_dres_store_formal.sv --top anm_dres_store_formal -G REACH=1
 reach_table: read_slang -I rtl anm_ram_sp_flat.v rtl/anm_dres_store.v anm_dres_store_formal.sv --top anm_dres_store_formal -G REACH=2
 prep -top anm_dres_store_formal
+# Map the count memories before the AIGER export, because the trace
+# conversion of abc fails on unmapped memories
 reach_table: memory_map
 
 [files]

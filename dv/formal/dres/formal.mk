@@ -1,4 +1,4 @@
-# Resolve store list and match table proof, unbounded by k-induction, and its reach runs
+# Resolve store proof and its reach runs
 
 FORMAL_JOBS += formal-dres
 

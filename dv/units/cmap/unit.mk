@@ -1,6 +1,4 @@
-# Clutter map unit test: every mode, in-place maps, stalls, a held write sink
-# and unwinds in mid-frame, in the simulator from reset and from a random start
-# state, and in make test-full also under Verilator from a random start state
+# Clutter map unit test
 
 UNIT_TESTS += test-cmap
 FULL_UNIT_TESTS += test-cmap-verilator

@@ -1,6 +1,4 @@
-# Resolve unit test: list order, match tables, fold hypotheses against their
-# formulas, overflows, room and unwinding, in the simulator from reset and
-# from a random start state, and in make test-full also under Verilator
+# Resolve unit test
 
 UNIT_TESTS += test-dres
 FULL_UNIT_TESTS += test-dres-verilator

@@ -1,6 +1,4 @@
-# Gather unit test: cap, overflow, ordering, late acknowledges and held
-# requests, in the simulator from reset and from a random start state, and in
-# make test-full also under Verilator from a random start state
+# Gather unit test
 
 UNIT_TESTS += test-gather
 FULL_UNIT_TESTS += test-gather-verilator

@@ -1,4 +1,4 @@
-// Interference detector unit testbench with its own word source, write sink and reference
+// Interference detector unit testbench
 
 `timescale 1ns / 1ps
 `include "anm_defs.vh"
@@ -78,7 +78,8 @@ module tb_anm_intf;
           rhs = 128'(ti) * 128'(nf[l]) * 128'(D);
         end else begin
           other = '1;
-          for (int m = 0; m < L; m++) if (m != l && 128'(col_sum[m][r]) < other) other = 128'(col_sum[m][r]);
+          for (int m = 0; m < L; m++)
+          if (m != l && 128'(col_sum[m][r]) < other) other = 128'(col_sum[m][r]);
           rhs = 128'(ti) * other;
         end
         ref_blank[l][r] = (lhs >= rhs);
@@ -133,9 +134,9 @@ module tb_anm_intf;
     if (rst_n && !job_clear) begin
       if (iw_req_valid && iw_req_ready) begin
         req_t q;
-        q.addr = iw_req_addr;
+        q.addr  = iw_req_addr;
         q.beats = int'(iw_req_beats);
-        q.got = 0;
+        q.got   = 0;
         check(!unwind, "no mask request while unwinding");
         check(mode != 0, "no mask request in an Off job");
         reqs.push_back(q);
@@ -268,17 +269,22 @@ module tb_anm_intf;
     for (int l = 0; l < L; l++) begin
       for (int k = 0; k < MaskBytes; k++) begin
         logic [39:0] a = mask_base + 40'(MaskBytes * l + k);
-        logic [7:0] e = '0;
+        logic [ 7:0] e = '0;
         for (int b = 0; b < 8; b++) if (8 * k + b < MaxRange) e[b] = ref_blank[l][8*k+b];
         if (!mem.exists(a) || mem[a] !== e) begin
           bad++;
-          if (bad < 4) $display("  look %0d byte %0d: %h, expected %h", l, k, mem.exists(a) ? mem[a] : 8'hxx, e);
+          if (bad < 4)
+            $display(
+                "  look %0d byte %0d: %h, expected %h", l, k, mem.exists(a) ? mem[a] : 8'hxx, e
+            );
         end
       end
     end
     check(bad == 0, $sformatf("%s: mask bytes", name));
-    check(mem.num() == MaskBytes * L, $sformatf("%s: %0d mask bytes written, expected %0d", name, mem.num(), MaskBytes * L));
-    check(req_count == L && ack_count == L, $sformatf("%s: %0d requests, %0d acks", name, req_count, ack_count));
+    check(mem.num() == MaskBytes * L, $sformatf(
+          "%s: %0d mask bytes written, expected %0d", name, mem.num(), MaskBytes * L));
+    check(req_count == L && ack_count == L, $sformatf(
+          "%s: %0d requests, %0d acks", name, req_count, ack_count));
   endtask
 
   task automatic clear_job();
@@ -317,7 +323,8 @@ module tb_anm_intf;
     int requests;
     compute_reference();
     clear_job();
-    check(intf_idle && !intf_done && !iw_req_valid && !iw_data_valid, $sformatf("%s: quiet after the clear", name));
+    check(intf_idle && !intf_done && !iw_req_valid && !iw_data_valid, $sformatf(
+          "%s: quiet after the clear", name));
     repeat ($urandom_range(4, 1)) @(negedge clk);
     feeding = 1'b1;
     if (unwind_at >= 0) begin
@@ -328,16 +335,18 @@ module tb_anm_intf;
       end
       if (unwind_at > words.size()) repeat (unwind_at - words.size()) @(negedge clk);
       if (req_count != ack_count) unwinds_open++;
-      feeding = 1'b0;
-      unwind  = 1'b1;
-      unwound = 1'b1;
+      feeding  = 1'b0;
+      unwind   = 1'b1;
+      unwound  = 1'b1;
       words_in = sent;
       requests = req_count;
       // Beats of requests already taken still go out, one a cycle
       repeat (2 * L + 3) @(negedge clk);
-      check(intf_idle && !iw_req_valid, $sformatf("%s: idle within %0d cycles of unwind", name, 2 * L + 3));
+      check(intf_idle && !iw_req_valid, $sformatf(
+            "%s: idle within %0d cycles of unwind", name, 2 * L + 3));
       repeat ($urandom_range(40, 5)) @(negedge clk);
-      check(intf_idle && !iw_req_valid && !iw_data_valid, $sformatf("%s: idle while unwinding", name));
+      check(intf_idle && !iw_req_valid && !iw_data_valid, $sformatf("%s: idle while unwinding", name
+            ));
       unwind = 1'b0;
       clear_job();
       repeat (2) @(negedge clk);
@@ -350,7 +359,8 @@ module tb_anm_intf;
     while (!((intf_done || mode == 0) && sent == words.size()) && waited < 4000000) begin
       @(negedge clk);
       waited++;
-      if (mode == 0) check(!intf_done && intf_idle && bl_flags == 0, $sformatf("%s: Off job stays idle", name));
+      if (mode == 0)
+        check(!intf_done && intf_idle && bl_flags == 0, $sformatf("%s: Off job stays idle", name));
     end
     feeding = 1'b0;
     if (mode == 0) begin
@@ -365,11 +375,13 @@ module tb_anm_intf;
     @(negedge clk);
     check(done_seen && done_at > last_fire, $sformatf("%s: done after the last word", name));
     // The queue holds at most four words ahead of the last, three cycles each
-    check(done_at - last_fire <= longint'(R + 14 + 3 * 4), $sformatf("%s: done %0d cycles after the last word", name, done_at - last_fire));
+    check(done_at - last_fire <= longint'(R + 14 + 3 * 4), $sformatf(
+          "%s: done %0d cycles after the last word", name, done_at - last_fire));
     extra = done_at - last_fire;
     extra -= R;
     if (extra > worst_extra) worst_extra = extra;
-    check(int'(blank_count) == ref_count, $sformatf("%s: blank count %0d, expected %0d", name, blank_count, ref_count));
+    check(int'(blank_count) == ref_count, $sformatf(
+          "%s: blank count %0d, expected %0d", name, blank_count, ref_count));
     if (ref_count == 0) counts_none++;
     if (ref_count == L * R) counts_all++;
     waited = 0;
@@ -382,18 +394,20 @@ module tb_anm_intf;
     check_lookup(name);
     repeat (5) @(negedge clk);
     check(intf_done && int'(blank_count) == ref_count, $sformatf("%s: done and count held", name));
-    $display("%s: mode %0d L=%0d R=%0d D=%0d Ti=%h Pc=%h, %0d blanked, done %0d cycles after the last word",
-             name, mode, L, R, D, ti, pc, ref_count, done_at - last_fire);
+    $display(
+        "%s: mode %0d L=%0d R=%0d D=%0d Ti=%h Pc=%h, %0d blanked, done %0d cycles after the last word",
+        name, mode, L, R, D, ti, pc, ref_count, done_at - last_fire);
   endtask
 
-  task automatic random_job(string name, int jmode, int jl, int jr, int jd, logic [23:0] jti, bit clip, int unwind_at);
+  task automatic random_job(string name, int jmode, int jl, int jr, int jd, logic [23:0] jti,
+                            bit clip, int unwind_at);
     raise_pct = $urandom_range(30, 0);
     L = jl;
     R = jr;
     D = jd;
     make_words();
     for (int l = 0; l < 4; l++) nf[l] = base[l];
-    set_job(jmode, jl, jr, jd, jti, clip ? base[$urandom_range(jl - 1, 0)] * 2 : 32'hFFFF_FFFF);
+    set_job(jmode, jl, jr, jd, jti, clip ? base[$urandom_range(jl-1, 0)] * 2 : 32'hFFFF_FFFF);
     run_job(name, unwind_at);
   endtask
 
@@ -471,11 +485,11 @@ module tb_anm_intf;
       int jmode;
       jl = $urandom_range(4, 1);
       jmode = (jl == 1) ? $urandom_range(1, 0) : $urandom_range(2, 0);
-      traffic(24 + $urandom_range(10, 0), $urandom_range(20, 0), $urandom_range(30, 0), $urandom_range(300, 1),
-              $urandom_range(50, 0), $urandom_range(100, 1));
+      traffic(24 + $urandom_range(10, 0), $urandom_range(20, 0), $urandom_range(30, 0),
+              $urandom_range(300, 1), $urandom_range(50, 0), $urandom_range(100, 1));
       random_job($sformatf("random %0d", i), jmode, jl, $urandom_range(80, 1), $urandom_range(5, 1),
-                 ($urandom_range(5, 0) == 0) ? 24'($urandom) : 24'($urandom_range(24'h03_0000, 24'h00_C000)),
-                 1'($urandom_range(1, 0)), -1);
+                 ($urandom_range(5, 0) == 0) ? 24'($urandom) : 24'($urandom_range(
+                 24'h03_0000, 24'h00_C000)), 1'($urandom_range(1, 0)), -1);
     end
 
     check(counts_none > 0 && counts_all > 0, "jobs with no column and with every column blanked");

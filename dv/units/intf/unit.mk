@@ -1,7 +1,4 @@
-# Interference detector unit test: every mode, thresholds, bursts, a held
-# mask sink and unwinds in each phase, in the simulator from reset and from a
-# random start state, and in make test-full also under Verilator from a random
-# start state
+# Interference detector unit test
 
 UNIT_TESTS += test-intf
 FULL_UNIT_TESTS += test-intf-verilator
