@@ -1,11 +1,9 @@
 // APB front end of both register files
 //
 // The register file hands in its own decode, its read word and the wait of a
-// TABLE_DATA access, and we answer APB with PREADY, PSLVERR and PRDATA. We keep
-// the control registers, the job queue pointers, the halt, abort and watchdog
-// budget, the interrupt, the first-error capture and the result queue. The job
-// words stay in the register file, which writes a slot at jobq_wr_ptr on
-// jobq_push and reads the head at jobq_rd_ptr.
+// TABLE_DATA access, and we answer the APB transfer. The control registers,
+// the queue pointers, the interrupt, the error capture and the result queue
+// live here, while the job words stay in the register file.
 
 `include "anm_defs.vh"
 

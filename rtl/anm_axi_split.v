@@ -8,8 +8,8 @@
 `include "anm_defs.vh"
 
 module anm_axi_split #(
-    parameter SINGLE_MAX = 24,
-    parameter MAX_BEATS  = 16,
+    parameter SINGLE_MAX = `ANM_CELL_BEATS,
+    parameter MAX_BEATS  = `ANM_BURST_BEATS,
     parameter LEN_W      = 5
 ) (
     input  wire                    clk,

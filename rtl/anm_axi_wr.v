@@ -1,8 +1,7 @@
-// AXI4 write master for the map writer, gather, the clutter map and the
-// blanking mask
+// AXI4 write master for four sources
 //
-// Map rows, gather requests, clutter rows and mask writes each have a
-// splitter and a beat buffer. A burst is offered to AW only when every one of
+// Map rows, gather requests, clutter rows and blanking mask writes each have
+// a splitter and a beat buffer. A burst is offered to AW only when every one of
 // its beats is already in its source buffer, so W never waits for data once
 // AW is out. AW grants go round robin over the four sources. W follows AW
 // order, and since there is one AWID the B responses come back in that order

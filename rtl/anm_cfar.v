@@ -2,14 +2,10 @@
 //
 // The block integrates the channel power of up to four looks of a radar cube,
 // runs a two-dimensional CFAR over a sliding band of power rows and writes maps,
-// detection records and channel snapshots. With the clutter map on, each cell
-// is also tested against its own average over earlier frames, which is updated
-// in memory. With interference blanking on, a first pass builds the maps and
-// flags the range columns that an interferer raised, and a second pass reads
-// the maps back and scans them with those columns blanked. In stagger mode
-// every look detects on its own, and after the scan the look-0 detections are
-// matched against the other looks to resolve their Doppler fold before they
-// are written. This level only wires the units.
+// detection records and channel snapshots. A job can add a clutter map test of
+// each cell, a second pass that blanks the range columns an interferer raised,
+// or stagger detection, where the look-0 detections have their Doppler fold
+// resolved before they are written. This level only wires the units.
 
 `include "anm_defs.vh"
 

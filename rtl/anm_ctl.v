@@ -1,14 +1,11 @@
 // Job sequencer
 //
-// We start the head job, check its configuration (a stagger job also waits for
-// the fold check of dres), copy its threshold rows into
-// decide's shadows and write the k' table, then stream the frame's read runs to
-// axi_rd: every cube row in fill order, then the 2W map rows read back for the
-// wrapped Doppler window. With blanking on, the cube rows only build the maps,
-// and once the column tests are done and every map row is acknowledged we read
-// all D+2W rows back for the scan. The job ends when every unit has drained. An
-// AXI error, an abort or the watchdog instead unwinds the job: commands stop, we
-// wait until nothing is outstanding, clear the units and report the cause.
+// We start the head job, check its configuration, copy its threshold rows into
+// decide's shadows and write the k' table. Then we send axi_rd every cube row in
+// fill order and the map rows read back for the wrapped Doppler window, and the
+// job ends once every unit has drained. An AXI error, an abort or the watchdog
+// unwinds the job instead, and we clear the units and report the cause once
+// nothing is outstanding.
 
 `include "anm_defs.vh"
 
@@ -126,7 +123,7 @@ module anm_ctl #(
   reg table_busy_reg;
 
   // Job fields
-  wire [2:0] job_looks = job_cfg[`ANM_JOB_LOOKS];
+  wire [`ANM_NLOOK_W-1:0] job_looks = job_cfg[`ANM_JOB_LOOKS];
   wire [`ANM_EST_W-1:0] job_est = job_cfg[`ANM_JOB_EST];
   wire [2:0] job_fuse_k = job_cfg[`ANM_JOB_FUSE_K];
   wire job_pooled = job_cfg[`ANM_JOB_POOLED];
@@ -243,7 +240,7 @@ module anm_ctl #(
   wire [FILL_W-1:0] doppler_fill = {{(FILL_W - ROW_W) {1'b0}}, job_doppler};
 
   reg [`ANM_CFGERR_W-1:0] cfg_err_reg;
-  reg [1:0] last_look_reg;
+  reg [`ANM_LOOK_W-1:0] last_look_reg;
   reg [RANGE_W-1:0] last_cell_reg;
   reg [ROW_W-1:0] last_row_reg;
   reg [ROW_W-1:0] start_row_reg;
@@ -252,7 +249,7 @@ module anm_ctl #(
   reg [`ANM_BEATS_W-1:0] map_beats_reg;
   reg [LOOKS-1:0] packed_reg;
   reg [ACK_W-1:0] ack_total_reg;
-  reg [2:0] looks_reg;
+  reg [`ANM_NLOOK_W-1:0] looks_reg;
   reg pooled_reg;
   reg [4:0] trow_reg;
   reg [2:0] pregion_reg;
@@ -511,7 +508,7 @@ module anm_ctl #(
 
   // Run command generator
   reg [1:0] gen_phase_reg;
-  reg [1:0] gen_look_reg;
+  reg [`ANM_LOOK_W-1:0] gen_look_reg;
   reg [RANGE_W-1:0] gen_cell_reg;
   reg [ROW_W-1:0] gen_row_reg;
   reg gen_row_last_reg;
@@ -554,7 +551,7 @@ module anm_ctl #(
       && (!cmd_valid_reg || rd0_cmd_ready);
   wire look_advance = gen_fire && look_row_done;
   wire row_advance = look_advance && last_look;
-  wire [1:0] next_look = last_look ? 2'd0 : gen_look_reg + 2'd1;
+  wire [`ANM_LOOK_W-1:0] next_look = last_look ? 2'd0 : gen_look_reg + 2'd1;
 
   always @(posedge clk) begin
     if (!rst_n) begin

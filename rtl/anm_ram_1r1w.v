@@ -1,8 +1,4 @@
-// Two-port RAM wrapper, one read and one write port
-//
-// Arrays of up to 4,096 bits are kept in flops. Larger ones are tiled from
-// the ASAP7 fakeregfile macros. Read data is valid only in the cycle after
-// a read.
+// RAM wrapper with one read and one write port
 
 `include "anm_defs.vh"
 
@@ -20,6 +16,7 @@ module anm_ram_1r1w #(
     output wire [ WIDTH-1:0] rd_data
 );
 
+  // Flops up to 4,096 bits, register-file macros above
   localparam FLOP_LIMIT = 4096;
   localparam USE_FLOPS = (WIDTH * DEPTH) <= FLOP_LIMIT;
   localparam MACRO_WIDTH = 64;
@@ -29,6 +26,8 @@ module anm_ram_1r1w #(
   localparam BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
+  // Callers must take read data in the cycle after the read, because the
+  // macros do not hold their output
   generate
     if (USE_FLOPS) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];

@@ -1,8 +1,4 @@
 // One-port RAM wrapper
-//
-// Arrays of up to 4,096 bits are kept in flops. Larger ones are tiled from
-// the ASAP7 fakeram macros, chosen by shape. Read data is valid only in the
-// cycle after a read, because the macros do not hold their output.
 
 `include "anm_defs.vh"
 
@@ -19,6 +15,7 @@ module anm_ram_sp #(
     output wire [ WIDTH-1:0] rdata
 );
 
+  // Flops up to 4,096 bits, RAM macros above
   localparam FLOP_LIMIT = 4096;
   localparam USE_FLOPS = (WIDTH * DEPTH) <= FLOP_LIMIT;
 
@@ -37,6 +34,8 @@ module anm_ram_sp #(
   localparam BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
+  // Callers must take read data in the cycle after the read, because the
+  // macros do not hold their output
   generate
     if (USE_FLOPS) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];

@@ -5,8 +5,7 @@
 // into the active shadow (job_cfg) that every unit reads, and when the job
 // ends we hand its result entry to the front end. The threshold table is a
 // one-port RAM behind TABLE_ADDR and TABLE_DATA, lent to the sequencer while
-// it copies a job's rows. The APB rules, the control registers and the result
-// queue are in anm_apb_front, shared with the angle block.
+// it copies a job's rows.
 
 `include "anm_defs.vh"
 
@@ -29,17 +28,17 @@ module anm_regs (
     output wire irq,
 
     // Job control
-    output wire [   `ANM_JOB_W-1:0] job_cfg,
-    output wire                     job_pending,
-    output wire [             31:0] watchdog_budget,
-    output wire                     abort_req,
-    input  wire                     job_start,
-    input  wire                     job_end,
-    input  wire [   `ANM_RES_W-1:0] end_status,
-    input  wire [`ANM_CFGERR_W-1:0] cfg_err,
-    input  wire                     timeout,
-    input  wire                     ctl_busy,
-    input  wire                     ctl_unwinding,
+    output wire [     `ANM_JOB_W-1:0] job_cfg,
+    output wire                       job_pending,
+    output wire [`ANM_APB_DATA_W-1:0] watchdog_budget,
+    output wire                       abort_req,
+    input  wire                       job_start,
+    input  wire                       job_end,
+    input  wire [     `ANM_RES_W-1:0] end_status,
+    input  wire [  `ANM_CFGERR_W-1:0] cfg_err,
+    input  wire                       timeout,
+    input  wire                       ctl_busy,
+    input  wire                       ctl_unwinding,
 
     // Table port lent to the sequencer
     input  wire                     table_busy,
@@ -93,13 +92,13 @@ module anm_regs (
   localparam RESULT_W = RES_TOVF_BIT + 1;
 
   // Per-look register offsets inside a look block
-  localparam [15:0] CUBE_LO_OFFSET = `ANM_REG_LOOK_CUBE_LO;
-  localparam [15:0] CUBE_HI_OFFSET = `ANM_REG_LOOK_CUBE_HI;
-  localparam [15:0] DSTRIDE_OFFSET = `ANM_REG_LOOK_DSTRIDE;
-  localparam [15:0] RSTRIDE_OFFSET = `ANM_REG_LOOK_RSTRIDE;
-  localparam [15:0] MAP_LO_OFFSET = `ANM_REG_LOOK_MAP_LO;
-  localparam [15:0] MAP_HI_OFFSET = `ANM_REG_LOOK_MAP_HI;
-  localparam [15:0] NFLOOR_OFFSET = `ANM_REG_LOOK_NFLOOR;
+  localparam [`ANM_APB_ADDR_W-1:0] CUBE_LO_OFFSET = `ANM_REG_LOOK_CUBE_LO;
+  localparam [`ANM_APB_ADDR_W-1:0] CUBE_HI_OFFSET = `ANM_REG_LOOK_CUBE_HI;
+  localparam [`ANM_APB_ADDR_W-1:0] DSTRIDE_OFFSET = `ANM_REG_LOOK_DSTRIDE;
+  localparam [`ANM_APB_ADDR_W-1:0] RSTRIDE_OFFSET = `ANM_REG_LOOK_RSTRIDE;
+  localparam [`ANM_APB_ADDR_W-1:0] MAP_LO_OFFSET = `ANM_REG_LOOK_MAP_LO;
+  localparam [`ANM_APB_ADDR_W-1:0] MAP_HI_OFFSET = `ANM_REG_LOOK_MAP_HI;
+  localparam [`ANM_APB_ADDR_W-1:0] NFLOOR_OFFSET = `ANM_REG_LOOK_NFLOOR;
   localparam [2:0] LOOK_CUBE_LO = CUBE_LO_OFFSET[4:2];
   localparam [2:0] LOOK_CUBE_HI = CUBE_HI_OFFSET[4:2];
   localparam [2:0] LOOK_DSTRIDE = DSTRIDE_OFFSET[4:2];
@@ -109,19 +108,19 @@ module anm_regs (
   localparam [2:0] LOOK_NFLOOR = NFLOOR_OFFSET[4:2];
   localparam [2:0] CHMASK_WORDS = 6;
   localparam [2:0] LOOK_WORDS = 7;
-  localparam [15:0] CHMASK_ADDR = `ANM_REG_CHMASK0;
-  localparam [15:0] LOOK_ADDR = `ANM_REG_LOOK0;
+  localparam [`ANM_APB_ADDR_W-1:0] CHMASK_ADDR = `ANM_REG_CHMASK0;
+  localparam [`ANM_APB_ADDR_W-1:0] LOOK_ADDR = `ANM_REG_LOOK0;
 
   // Register offsets inside a clutter map block
-  localparam [15:0] CMAP_IN_LO_OFFSET = `ANM_REG_CMAP_IN_LO;
-  localparam [15:0] CMAP_IN_HI_OFFSET = `ANM_REG_CMAP_IN_HI;
-  localparam [15:0] CMAP_OUT_LO_OFFSET = `ANM_REG_CMAP_OUT_LO;
-  localparam [15:0] CMAP_OUT_HI_OFFSET = `ANM_REG_CMAP_OUT_HI;
+  localparam [`ANM_APB_ADDR_W-1:0] CMAP_IN_LO_OFFSET = `ANM_REG_CMAP_IN_LO;
+  localparam [`ANM_APB_ADDR_W-1:0] CMAP_IN_HI_OFFSET = `ANM_REG_CMAP_IN_HI;
+  localparam [`ANM_APB_ADDR_W-1:0] CMAP_OUT_LO_OFFSET = `ANM_REG_CMAP_OUT_LO;
+  localparam [`ANM_APB_ADDR_W-1:0] CMAP_OUT_HI_OFFSET = `ANM_REG_CMAP_OUT_HI;
   localparam [1:0] CMAP_IN_LO = CMAP_IN_LO_OFFSET[3:2];
   localparam [1:0] CMAP_IN_HI = CMAP_IN_HI_OFFSET[3:2];
   localparam [1:0] CMAP_OUT_LO = CMAP_OUT_LO_OFFSET[3:2];
   localparam [1:0] CMAP_OUT_HI = CMAP_OUT_HI_OFFSET[3:2];
-  localparam [15:0] CMAP_ADDR = `ANM_REG_CMAP0;
+  localparam [`ANM_APB_ADDR_W-1:0] CMAP_ADDR = `ANM_REG_CMAP0;
 
   // Registers
   reg [`ANM_JOB_W-1:0] staging_reg;
@@ -189,11 +188,12 @@ module anm_regs (
   wire sel_job_rho2 = (addr == `ANM_REG_JOB_RHO2);
   wire sel_job_rho3 = (addr == `ANM_REG_JOB_RHO3);
   wire [2:0] block_word = addr[4:2];
-  wire sel_chmask = (addr[15:5] == CHMASK_ADDR[15:5]) && (block_word < CHMASK_WORDS) &&
-      word_aligned;
-  wire sel_look = (addr[15:7] == LOOK_ADDR[15:7]) && (block_word < LOOK_WORDS) && word_aligned;
+  wire sel_chmask = (addr[`ANM_APB_ADDR_W-1:5] == CHMASK_ADDR[`ANM_APB_ADDR_W-1:5]) &&
+      (block_word < CHMASK_WORDS) && word_aligned;
+  wire sel_look = (addr[`ANM_APB_ADDR_W-1:7] == LOOK_ADDR[`ANM_APB_ADDR_W-1:7]) &&
+      (block_word < LOOK_WORDS) && word_aligned;
   wire [`ANM_LOOK_W-1:0] look_index = addr[6:5];
-  wire sel_cmap = (addr[15:6] == CMAP_ADDR[15:6]) && word_aligned;
+  wire sel_cmap = (addr[`ANM_APB_ADDR_W-1:6] == CMAP_ADDR[`ANM_APB_ADDR_W-1:6]) && word_aligned;
   wire [1:0] cmap_word = addr[3:2];
   wire [`ANM_LOOK_W-1:0] cmap_look = addr[5:4];
 

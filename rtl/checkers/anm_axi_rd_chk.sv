@@ -1,4 +1,4 @@
-// Checker for the AXI read master, bound into every instance
+// AXI read master checks
 
 `include "anm_defs.vh"
 

@@ -1,4 +1,4 @@
-// Checker for the AXI write master, bound into every instance
+// AXI write master checks
 
 `include "anm_defs.vh"
 

@@ -1,4 +1,4 @@
-// Cover points of the test plan
+// Top-level cover points
 
 `include "anm_defs.vh"
 

@@ -1,4 +1,4 @@
-// Job end bounds of the sequencer, the rules of the job-end proof
+// Job end bounds of the sequencer
 
 `include "anm_defs.vh"
 
@@ -8,33 +8,33 @@ module anm_ctl_bound_chk #(
     parameter int TROW_ENTRIES = `ANM_TROW_ENTRIES,
     parameter int POOL_ENTRIES = `ANM_POOL_ENTRIES
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [`ANM_JOB_W-1:0] job_cfg,
-    input logic                  job_pending,
-    input logic [          31:0] watchdog_budget,
-    input logic                  abort_req,
-    input logic                  rd_err_valid,
-    input logic                  wr_err_valid,
-    input logic                  job_start,
-    input logic                  unwind,
-    input logic                  job_end,
-    input logic [`ANM_RES_W-1:0] end_status,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [   `ANM_JOB_W-1:0] job_cfg,
+    input logic                     job_pending,
+    input logic [             31:0] watchdog_budget,
+    input logic                     abort_req,
+    input logic                     rd_err_valid,
+    input logic                     wr_err_valid,
+    input logic                     job_start,
+    input logic                     unwind,
+    input logic                     job_end,
+    input logic [   `ANM_RES_W-1:0] end_status,
     input logic [`ANM_CFGERR_W-1:0] cfg_err,
-    input logic                  job_run,
-    input logic                  rd0_cmd_valid,
-    input logic                  rd0_cmd_ready,
-    input logic [`ANM_RTAG_W-1:0] rd0_cmd_tag,
-    input logic                  map_row_ack,
-    input logic                  rd_idle,
-    input logic                  wr_idle,
-    input logic                  int_idle,
-    input logic                  rb_idle,
-    input logic                  gth_idle,
-    input logic                  cm_idle,
-    input logic                  intf_done,
-    input logic                  intf_idle,
-    input logic                  dres_idle
+    input logic                     job_run,
+    input logic                     rd0_cmd_valid,
+    input logic                     rd0_cmd_ready,
+    input logic [  `ANM_RTAG_W-1:0] rd0_cmd_tag,
+    input logic                     map_row_ack,
+    input logic                     rd_idle,
+    input logic                     wr_idle,
+    input logic                     int_idle,
+    input logic                     rb_idle,
+    input logic                     gth_idle,
+    input logic                     cm_idle,
+    input logic                     intf_done,
+    input logic                     intf_idle,
+    input logic                     dres_idle
 );
 
   // The proof adds the peer's drain latency to the sequencer's own share
@@ -164,7 +164,7 @@ module anm_ctl_bound_chk #(
     bad[8] = ((est == 5) || (est == 6)) && ((osk == 0) || (osk > 2 * tr));
     if ((est == 7) || (est == 8)) bad[8] = (osk == 0) || (osk > 2 * tr + 2 * td);
     bad[9] = (cap == 0) || (cap > 4096);
-    base = cfg[`ANM_JOB_REC_BASE];
+    base   = cfg[`ANM_JOB_REC_BASE];
     if (base[4:0] != 0) bad[10] = 1'b1;
     base = cfg[`ANM_JOB_SNAP_BASE];
     if (base[4:0] != 0) bad[10] = 1'b1;
@@ -214,8 +214,9 @@ module anm_ctl_bound_chk #(
       every = 1'b1;
       for (int l = 1; l < `ANM_MAX_LOOKS; l++) begin
         if (l < looks) begin
-          shift = (longint'(cfg[`ANM_JOB_DOPPLER]) * longint'(cfg[`ANM_JOB_ST_RHO(l)+:`ANM_RHO_W]))
-              % q;
+          shift = (longint'(cfg[`ANM_JOB_DOPPLER]) * longint'(cfg[
+          `ANM_JOB_ST_RHO(l)
+          +:`ANM_RHO_W])) % q;
           fold = (longint'(h) * shift) % q;
           distance = (fold < q - fold) ? fold : q - fold;
           if (distance > limit) every = 1'b0;
@@ -228,8 +229,7 @@ module anm_ctl_bound_chk #(
   // The fold check of a job with no Doppler rows has no modulus, so its bit
   // is not compared
   wire alias_defined = (job_cfg[`ANM_JOB_DOPPLER] != '0);
-  wire [21:0] checks_compared = alias_defined ? 22'h3F_FFFF :
-      ~(22'd1 << `ANM_CFGERR_SALIAS);
+  wire [21:0] checks_compared = alias_defined ? 22'h3F_FFFF : ~(22'd1 << `ANM_CFGERR_SALIAS);
   wire [21:0] checks_expected = config_checks(job_cfg);
   wire stagger_job = job_cfg[`ANM_JOB_ST_MODE];
   wire [31:0] config_age = stagger_job ? 32'(3 + `ANM_ST_CHECK_CYCLES) : 32'd3;
@@ -278,8 +278,16 @@ module anm_ctl_bound_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       config_end |-> (cfg_err & checks_compared) == (checks_expected & checks_compared) &&
           cfg_err != '0)
-  else $error("CFG_ERR %h at a CONFIG end, the checks give %h", $sampled(cfg_err),
-              $sampled(checks_expected));
+  else
+    $error(
+        "CFG_ERR %h at a CONFIG end, the checks give %h",
+        $sampled(
+            cfg_err
+        ),
+        $sampled(
+            checks_expected
+        )
+    );
 
   a_clean_not_config :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -370,8 +378,7 @@ module anm_ctl_bound_chk #(
 
   function automatic logic [31:0] done_bound(input logic [`ANM_JOB_W-1:0] cfg,
                                              input logic [31:0] rows, input logic [31:0] wait_max,
-                                             input logic [31:0] gap_max,
-                                             input logic [31:0] drain);
+                                             input logic [31:0] gap_max, input logic [31:0] drain);
     logic [31:0] looks;
     logic [31:0] range_cells;
     logic [31:0] doppler;
@@ -389,8 +396,9 @@ module anm_ctl_bound_chk #(
     row_commands = '0;
     for (int l = 0; l < `ANM_MAX_LOOKS; l++) begin
       if (32'(l) < looks) begin
-        row_commands += (cfg[`ANM_JOB_RSTRIDE_LSB(l)+:`ANM_STRIDE_W] == `ANM_CELL_BYTES) ?
-            32'd1 : range_cells;
+        row_commands += (cfg[
+        `ANM_JOB_RSTRIDE_LSB(l)
+        +:`ANM_STRIDE_W] == `ANM_CELL_BYTES) ? 32'd1 : range_cells;
       end
     end
     ack_rows = (2 * rows < doppler) ? 2 * rows : doppler;
@@ -414,8 +422,16 @@ module anm_ctl_bound_chk #(
 
   a_done_readbacks :
   assert property (@(posedge clk) disable iff (!rst_n) done_end |-> readbacks == readback_rows)
-  else $error("DONE job ended with %0d of %0d read-back rows", $sampled(readbacks),
-              $sampled(readback_rows));
+  else
+    $error(
+        "DONE job ended with %0d of %0d read-back rows",
+        $sampled(
+            readbacks
+        ),
+        $sampled(
+            readback_rows
+        )
+    );
 
   // Column tests of a blanking job, until the job starts to unwind
   logic [31:0] acks_seen;
@@ -440,12 +456,16 @@ module anm_ctl_bound_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       job_open && blank_job && !unwind && !unwound && acks_seen == pass1_rows && !intf_done |->
         age < last_ack_age + test_time)
-  else $error("column tests still running %0d cycles after the last map row ack of pass 1",
-              $sampled(age - last_ack_age));
+  else
+    $error(
+        "column tests still running %0d cycles after the last map row ack of pass 1",
+        $sampled(
+            age - last_ack_age
+        )
+    );
 
   a_done_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_end |-> age <= done_bound(
+  assert property (@(posedge clk) disable iff (!rst_n) done_end |-> age <= done_bound(
       job_cfg, window_rows, cmd_wait_max, ack_gap_max, frame_drain
   ))
   else $error("DONE job ended past its bound");

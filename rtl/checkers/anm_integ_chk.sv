@@ -1,4 +1,4 @@
-// anm_integ assertions
+// Integrator checks
 
 `include "anm_defs.vh"
 

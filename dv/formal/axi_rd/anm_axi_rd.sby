@@ -1,12 +1,4 @@
-# Read master at MAX_OUTSTANDING 4, pools of 8 and 4 beats, run queues of 4
-# and 2, bursts of at most 4 beats for clients 0 and 1 and 2 beats for client
-# 2 (CELL_BEATS 4, BURST_BEATS 2), runs of 1 to 7 beats on all three clients
-# and one-bit data. The proof tasks are unbounded: k-induction of depth 2
-# with the invariants of the harness. The cover tasks reach the burst limit
-# with both pooled clients delivering and with all three IDs outstanding, a
-# client passed over twice, page-crossing runs, a run cut inside a page, each
-# error response, a clutter read error, an error while unwinding and a
-# drained unwind. The wide tasks take MAX_OUTSTANDING 8 and pools of 8 beats.
+# Read master proof at the harness sizes
 
 [tasks]
 prove proof
@@ -15,6 +7,7 @@ prove_wide proof wide
 reach_wide cover wide
 
 [options]
+# Unbounded, the harness invariants make depth 2 inductive
 proof: mode prove
 proof: depth 2
 cover: mode cover

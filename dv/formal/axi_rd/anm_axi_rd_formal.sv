@@ -1,13 +1,4 @@
-// Proof harness for the AXI read master at a small size
-//
-// Data is one bit wide. The environment may mark one R beat of each client
-// at a time (data 1, every other beat 0) and one accepted run of each client
-// at a time. We count what is ahead of the marked beat or run and check that
-// it reaches the client exactly when everything ahead of it has, and that the
-// marked run's bursts cover it without gap or overlap. Since the marks are
-// free, this holds for every beat and every run. Client 2 has no pool, so
-// its beats must also leave the cycle after R. The invariants at the end
-// make the properties inductive.
+// Proof harness of the AXI read master at a small size
 
 `include "anm_defs.vh"
 
@@ -360,7 +351,9 @@ module anm_axi_rd_formal #(
     end
   end
 
-  // Marked beat per client
+  // Marked beat per client. Data is one bit wide, and the environment may mark
+  // one R beat of each client at a time with a 1. We count the beats ahead of
+  // it, and since the mark is free the order check covers every beat.
   logic [2:0][CntW-1:0] held;
   logic [2:0] beat_marked;
   logic [2:0][CntW-1:0] beat_ahead;

@@ -1,14 +1,12 @@
-# Read master proof: beats of all three clients in order, none lost, burst
-# limit over three IDs, round robin, reserved space, error capture and
-# unwinding, unbounded by k-induction, and its reach run
+# Read master proof and its reach run
 
 FORMAL_JOBS += formal-axi_rd
 
 AXI_RD_FORMAL_DIR := $(BUILD_DIR)/formal/axi_rd
 
-# sby exits non-zero unless every task ends as expected. The two tasks run in
-# one sby call, and the + lets them share make's job slots, so the reach run
-# overlaps the induction step of the proof.
+# The run fails unless every task ends as expected. Both tasks go in one call,
+# and the + lets them share make's job slots, so the reach run overlaps the
+# induction step of the proof.
 .PHONY: formal-axi_rd
 formal-axi_rd:
 	@mkdir -p $(AXI_RD_FORMAL_DIR)

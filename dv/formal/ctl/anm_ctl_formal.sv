@@ -1,4 +1,4 @@
-// Formal wrapper: every job of the sequencer ends, done or in error, within a bound
+// Job end proofs of the sequencer
 
 `include "anm_defs.vh"
 
@@ -118,27 +118,27 @@ module anm_ctl_formal #(
 
   always_ff @(posedge clk) begin
     if (job_start) begin
-      looks_reg      <= looks_in;
-      est_reg        <= est_in;
-      fuse_k_reg     <= fuse_k_in;
-      pooled_reg     <= pooled_in;
-      range_reg      <= range_in;
-      doppler_reg    <= doppler_in;
-      tr_reg         <= tr_in;
-      gr_reg         <= gr_in;
-      td_reg         <= td_in;
-      gd_reg         <= gd_in;
-      osk_reg        <= osk_in;
-      cap_reg        <= cap_in;
-      stride_reg     <= stride_in;
-      misaligned_reg <= misaligned_in;
-      cm_mode_reg    <= cm_mode_in;
-      cm_shift_reg   <= cm_shift_in;
+      looks_reg             <= looks_in;
+      est_reg               <= est_in;
+      fuse_k_reg            <= fuse_k_in;
+      pooled_reg            <= pooled_in;
+      range_reg             <= range_in;
+      doppler_reg           <= doppler_in;
+      tr_reg                <= tr_in;
+      gr_reg                <= gr_in;
+      td_reg                <= td_in;
+      gd_reg                <= gd_in;
+      osk_reg               <= osk_in;
+      cap_reg               <= cap_in;
+      stride_reg            <= stride_in;
+      misaligned_reg        <= misaligned_in;
+      cm_mode_reg           <= cm_mode_in;
+      cm_shift_reg          <= cm_shift_in;
       cm_in_misaligned_reg  <= cm_in_misaligned_in;
       cm_out_misaligned_reg <= cm_out_misaligned_in;
-      imode_reg      <= imode_in;
-      mask_misaligned_reg <= mask_misaligned_in;
-      stagger_reg    <= stagger_in;
+      imode_reg             <= imode_in;
+      mask_misaligned_reg   <= mask_misaligned_in;
+      stagger_reg           <= stagger_in;
     end
   end
 
@@ -175,14 +175,14 @@ module anm_ctl_formal #(
     for (int l = 0; l < LOOKS; l++) begin
       job_cfg[`ANM_JOB_DSTRIDE_LSB(l)+:32] = 32'd4096;
       job_cfg[`ANM_JOB_RSTRIDE_LSB(l)+:32] = range_stride(stride_reg[2*l+:2]);
-      job_cfg[`ANM_JOB_CM_IN_LSB(l)+:40] = {34'd0, 1'b1, cm_in_misaligned_reg[l], 4'd0};
-      job_cfg[`ANM_JOB_CM_OUT_LSB(l)+:40] = {34'd0, 1'b1, cm_out_misaligned_reg[l], 4'd0};
+      job_cfg[`ANM_JOB_CM_IN_LSB(l)+:40]   = {34'd0, 1'b1, cm_in_misaligned_reg[l], 4'd0};
+      job_cfg[`ANM_JOB_CM_OUT_LSB(l)+:40]  = {34'd0, 1'b1, cm_out_misaligned_reg[l], 4'd0};
     end
-    job_cfg[`ANM_JOB_CM_MODE] = cm_mode_reg;
+    job_cfg[`ANM_JOB_CM_MODE]  = cm_mode_reg;
     job_cfg[`ANM_JOB_CM_SHIFT] = cm_shift_reg;
-    job_cfg[`ANM_JOB_IF_MODE] = imode_reg;
-    job_cfg[`ANM_JOB_IF_MASK] = {33'd0, 1'b1, mask_misaligned_reg, 5'd0};
-    job_cfg[`ANM_JOB_ST_MODE] = stagger_reg;
+    job_cfg[`ANM_JOB_IF_MODE]  = imode_reg;
+    job_cfg[`ANM_JOB_IF_MASK]  = {33'd0, 1'b1, mask_misaligned_reg, 5'd0};
+    job_cfg[`ANM_JOB_ST_MODE]  = stagger_reg;
   end
 
   // dres fold check: done exactly FOLD_CYCLES cycles after job_clear and
@@ -511,11 +511,11 @@ module anm_ctl_formal #(
   logic short_stride;
   logic cm_misaligned;
 
-  wire cm_reads = (cm_mode_reg >= 3'd2) && (cm_mode_reg <= 3'd4);
-  wire cm_writes = (cm_mode_reg >= 3'd1) && (cm_mode_reg <= 3'd4);
+  wire  cm_reads = (cm_mode_reg >= 3'd2) && (cm_mode_reg <= 3'd4);
+  wire  cm_writes = (cm_mode_reg >= 3'd1) && (cm_mode_reg <= 3'd4);
 
   always_comb begin
-    short_stride = 1'b0;
+    short_stride  = 1'b0;
     cm_misaligned = 1'b0;
     for (int l = 0; l < LOOKS; l++) begin
       if (l < looks_reg && stride_reg[2*l+:2] == 2'd2) short_stride = 1'b1;
@@ -564,7 +564,7 @@ module anm_ctl_formal #(
   function automatic logic [BOUND_W-1:0] times(input logic [4:0] a, input logic [4:0] b);
     logic [9:0] product;
     product = a * b;
-    times = BOUND_W'(product);
+    times   = BOUND_W'(product);
   endfunction
 
   logic [BOUND_W-1:0] copy_cycles;
@@ -574,13 +574,13 @@ module anm_ctl_formal #(
   logic [BOUND_W-1:0] done_bound;
 
   // A stagger job starts its copy FOLD_CYCLES later
-  wire [BOUND_W-1:0] fold_delay = stagger_reg ? BOUND_W'(FOLD_CYCLES) : '0;
-  wire [BOUND_W-1:0] copy_origin = BOUND_W'(3) + fold_delay;
+  wire  [BOUND_W-1:0] fold_delay = stagger_reg ? BOUND_W'(FOLD_CYCLES) : '0;
+  wire  [BOUND_W-1:0] copy_origin = BOUND_W'(3) + fold_delay;
 
   always_comb begin
     copy_cycles = BOUND_W'(TROW_ENTRIES + 3) + (pooled_reg ? BOUND_W'(POOL_ENTRIES) : '0);
     if (copy_cycles < BOUND_W'(KP_ENTRIES + 1)) copy_cycles = BOUND_W'(KP_ENTRIES + 1);
-    copy_cycles = copy_cycles + fold_delay;
+    copy_cycles  = copy_cycles + fold_delay;
     row_commands = '0;
     for (int l = 0; l < LOOKS; l++) begin
       if (3'(l) < looks_reg) begin
@@ -905,8 +905,8 @@ module anm_ctl_formal #(
   // Commands issued so far and look rows issued so far, from the generator
   logic [BOUND_W-1:0] issued;
   logic [BOUND_W-1:0] rows_issued;
-  wire [BOUND_W-1:0] cube_total = times(row_commands[4:0], doppler_reg[4:0]);
-  wire [BOUND_W-1:0] row_total = times(look_count[4:0], doppler_reg[4:0]);
+  wire  [BOUND_W-1:0] cube_total = times(row_commands[4:0], doppler_reg[4:0]);
+  wire  [BOUND_W-1:0] row_total = times(look_count[4:0], doppler_reg[4:0]);
 
   always_comb begin
     case (gen_phase)
@@ -1028,9 +1028,11 @@ module anm_ctl_formal #(
               assert (!blank_job || BOUND_W'(u_ctl.ack_need_reg) == row_total);
               assert (blank_job || gen_phase != P_CUBE ||
                       BOUND_W'(u_ctl.ack_need_reg) == look_count);
-              assert (blank_job || gen_phase != P_MAPBK || BOUND_W'(u_ctl.ack_need_reg) ==
-                      times(look_count[4:0], (gen_fill + 1'b1 < BOUND_W'(doppler_reg)) ?
-                                                      gen_fill[4:0] + 5'd1 : doppler_reg[4:0]));
+              assert (blank_job || gen_phase != P_MAPBK || BOUND_W'(u_ctl.ack_need_reg) == times(
+                  look_count[4:0],
+                  (gen_fill + 1'b1 < BOUND_W'(doppler_reg)) ?
+                                                      gen_fill[4:0] + 5'd1 : doppler_reg[4:0]
+              ));
               // Column tests
               assert (BOUND_W'(acks_seen_reg) == ack_count);
               assert (pass1_acked || test_wait_reg == '0);
@@ -1074,8 +1076,7 @@ module anm_ctl_formal #(
       assert (u_ctl.ack_need_reg == (u_ctl.blank_reg ? u_ctl.ack_total_reg : 11'(looks_reg)));
       h_fold_acks : assert (acks_saturated || u_ctl.ack_count_reg <= 11'(acks_seen_reg));
       h_fold_kp :
-      assert (kp_count_reg == '0 && kp_product_reg == '0 && kp_top_reg == '0 &&
-              kp_last_reg == '0);
+      assert (kp_count_reg == '0 && kp_product_reg == '0 && kp_top_reg == '0 && kp_last_reg == '0);
       if (PROGRESS != 0 && sized_job && run_bound) begin
         h_fold_progress :
         assert (u_ctl.ack_count_reg == '0 && acks_owed_reg == '0 && readback_rows_reg == '0 &&

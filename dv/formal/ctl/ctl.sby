@@ -1,24 +1,4 @@
-# Job end bounds of the sequencer at MAX_RANGE 4 and MAX_DOPPLER 3, with the
-# table copy cut to a 32-entry row and a 64-entry pooled region, any 32-bit
-# watchdog budget, a drain of 4 cycles, and read commands taken within 2
-# cycles, map row acks within 4, the column tests of a blanking job done
-# within L*R+16 cycles of the last pass-1 map row ack and the frame drained
-# within 4 on the normal path. Jobs run with blanking off, Absolute or Cross.
-# prove: the watchdog, abort, bus error and config error bounds (the
-# clutter mode, shift, base, OS rank and blanking checks among them), the
-# run state rules, the pass-2 read-back gate and the k' table entries,
-# k-induction of depth 4. prove_size: the same properties at MAX_RANGE 65
-# and MAX_DOPPLER 17, where Tr and Td reach 32 and 8, so the k' table runs
-# with N up to 80. bound_done: the DONE bound over one or two passes,
-# k-induction of depth 3. All three are unbounded. The reach tasks expect
-# their goal to fail within 120 cycles: a completed frame, a config error, a
-# timeout, an abort and a bus error each after the first read command, a
-# config error that reports the clutter shift and base checks together, a
-# completed OS2D or CMLD2D frame with a rank above 2*Tr, a completed
-# blanking frame, a blanking job stopped between its passes, a completed
-# stagger frame and a stagger job that fails the fold check. In stagger jobs
-# the fold check of dres ends exactly 16 cycles after job_clear with a free
-# verdict, and dres idle is one of the idle inputs.
+# Job end proofs of the sequencer at the harness sizes
 
 [tasks]
 prove induct
@@ -37,10 +17,12 @@ reach_stagger reach
 reach_alias reach
 
 [options]
+# Unbounded, with the harness strengthening
 induct: mode prove
 induct: depth 4
 bound_done: mode prove
 bound_done: depth 3
+# Each reach goal is an assert, so a reach run passes when it fails
 reach: mode bmc
 reach: depth 120
 reach: expect fail

@@ -1,10 +1,10 @@
-# Job end proofs of the sequencer, unbounded by k-induction, and their reach runs
+# Sequencer job end proofs and their reach runs
 
 FORMAL_JOBS += formal-ctl
 
 CTL_FORMAL_DIR := $(BUILD_DIR)/formal/ctl
 
-# sby exits non-zero unless every task ends as expected. The + lets its tasks
+# The run fails unless every task ends as expected. The + lets its tasks
 # share make's job slots. The DONE bound, the longest task, is listed first so
 # that it starts first.
 .PHONY: formal-ctl

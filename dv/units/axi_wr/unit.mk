@@ -1,6 +1,4 @@
-# AXI write master unit testbench, in the simulator from reset and from a
-# random start state, and in make test-full also under Verilator from a random
-# start state
+# AXI write master unit testbench
 
 UNIT_TESTS += test-axi_wr
 FULL_UNIT_TESTS += test-axi_wr-verilator

@@ -1,5 +1,4 @@
-# Register file unit test, in the simulator from reset and from a random start
-# state, and in make test-full also under Verilator from a random start state
+# Register file unit testbench
 
 UNIT_TESTS += test-regs
 FULL_UNIT_TESTS += test-regs-verilator
