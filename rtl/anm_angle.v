@@ -18,7 +18,7 @@ module anm_angle (
     input  wire                       s_apb_pwrite,
     input  wire [`ANM_APB_ADDR_W-1:0] s_apb_paddr,
     input  wire [`ANM_APB_DATA_W-1:0] s_apb_pwdata,
-    input  wire [                3:0] s_apb_pstrb,
+    input  wire [`ANM_APB_STRB_W-1:0] s_apb_pstrb,
     input  wire [                2:0] s_apb_pprot,
     output wire [`ANM_APB_DATA_W-1:0] s_apb_prdata,
     output wire                       s_apb_pready,
@@ -108,7 +108,7 @@ module anm_angle (
   wire [     `ANG_CHAN_W-1:0] cal_chan_entry;
   wire                        cal_coef_en;
   wire [ `ANG_COEF_IDX_W-1:0] cal_coef_index;
-  wire [                31:0] cal_coef;
+  wire [   2*`ANG_COEF_W-1:0] cal_coef;
 
   // Read master
   wire                        rd0_cmd_valid;

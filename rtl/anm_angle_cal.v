@@ -1,12 +1,10 @@
-// Angle calibration unit: Doppler phasors, calibration and grid buffers
+// Angle calibration unit
 //
-// We turn the snapshot of each look of a record into its Na x Ne grid. The
-// phasor part forms the slot phasors of the next look while the current one
-// flows, and a look starts as soon as its phasors are ready and its grid
-// buffer is free. Its channels then leave the snapshot beats one a cycle
+// We turn each look of a record into its Na x Ne grid. The phasors of the next
+// look are formed while the channels of the current one flow, one a cycle,
 // through the compensation and coefficient multiplies into a read-modify-write
-// of the grid, and the complete grid is offered to the transform. Looks take
-// the buffers in turn, so they are offered in the order they were filled.
+// of a grid buffer. Looks take the two buffers in turn and are offered to the
+// transform in the order they were filled.
 
 `include "anm_angle_defs.vh"
 
@@ -37,7 +35,7 @@ module anm_angle_cal (
     input  wire [     `ANG_CHAN_W-1:0] cal_chan_entry,
     output wire                        cal_coef_en,
     output wire [ `ANG_COEF_IDX_W-1:0] cal_coef_index,
-    input  wire [                31:0] cal_coef,
+    input  wire [   2*`ANG_COEF_W-1:0] cal_coef,
     output wire                        look_valid,
     input  wire                        look_ready,
     output wire                        look_buf,
@@ -58,7 +56,7 @@ module anm_angle_cal (
   localparam CH_W = `ANG_CH_W;
   localparam COEF_IDX_W = `ANG_COEF_IDX_W;
   localparam LOOK_W = `ANG_LOOK_W;
-  localparam SAMPLE_BITS = 32;
+  localparam SAMPLE_BITS = 2 * `ANG_SAMPLE_W;
   localparam [BEAT_W-1:0] LAST_BEAT = `ANG_SNAP_BEATS - 1;
   localparam [LANE_W-1:0] LAST_LANE = {LANE_W{1'b1}};
 

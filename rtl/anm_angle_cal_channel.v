@@ -8,29 +8,29 @@
 `include "anm_angle_defs.vh"
 
 module anm_angle_cal_channel (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     flush,
-    input  wire [  `ANG_LOG2_W-1:0] na_log2,
-    input  wire                     issue,
-    input  wire [             31:0] issue_sample,
-    input  wire                     issue_end,
-    input  wire                     issue_buf,
-    input  wire [  `ANG_CHAN_W-1:0] chan_entry,
-    output wire [  `ANG_SLOT_W-1:0] slot,
-    input  wire [`ANG_PHASOR_W-1:0] cosine,
-    input  wire [`ANG_PHASOR_W-1:0] sine,
-    input  wire [             31:0] coef,
-    output wire                     acc_valid,
-    output wire                     acc_en,
-    output wire                     acc_buf,
-    output wire                     acc_half,
-    output wire [    `ANG_EL_W-1:0] acc_row,
-    output wire [  `ANG_PAIR_W-1:0] acc_pair,
-    output wire [     `ANG_Y_W-1:0] acc_re,
-    output wire [     `ANG_Y_W-1:0] acc_im,
-    output wire                     acc_end,
-    output wire                     busy
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
+    input  wire [    `ANG_LOG2_W-1:0] na_log2,
+    input  wire                       issue,
+    input  wire [2*`ANG_SAMPLE_W-1:0] issue_sample,
+    input  wire                       issue_end,
+    input  wire                       issue_buf,
+    input  wire [    `ANG_CHAN_W-1:0] chan_entry,
+    output wire [    `ANG_SLOT_W-1:0] slot,
+    input  wire [  `ANG_PHASOR_W-1:0] cosine,
+    input  wire [  `ANG_PHASOR_W-1:0] sine,
+    input  wire [  2*`ANG_COEF_W-1:0] coef,
+    output wire                       acc_valid,
+    output wire                       acc_en,
+    output wire                       acc_buf,
+    output wire                       acc_half,
+    output wire [      `ANG_EL_W-1:0] acc_row,
+    output wire [    `ANG_PAIR_W-1:0] acc_pair,
+    output wire [       `ANG_Y_W-1:0] acc_re,
+    output wire [       `ANG_Y_W-1:0] acc_im,
+    output wire                       acc_end,
+    output wire                       busy
 );
 
   localparam SAMPLE_W = `ANG_SAMPLE_W;
@@ -52,7 +52,7 @@ module anm_angle_cal_channel (
 
   // Stage 1: channel entry and phasor
   reg s1_valid_reg;
-  reg [31:0] s1_sample_reg;
+  reg [2*SAMPLE_W-1:0] s1_sample_reg;
   reg s1_end_reg;
   reg s1_buf_reg;
 

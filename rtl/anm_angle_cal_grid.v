@@ -1,12 +1,10 @@
 // Grid buffers of the calibration unit
 //
-// Each of the two buffers is split by azimuth half into two RAMs of 512
-// words, g[e][p] in one and g[e][p + Na/2] in the other at address 64e + p,
-// so the transform reads both values of a pair in one cycle. We add a
-// channel into its position with a read-modify-write over three stages,
-// forwarding the two writes that its read cannot see. A written flag per
-// position, cleared for a whole buffer in one cycle, makes every position
-// that no channel wrote since the clear read 0.
+// Each of the two buffers is split by azimuth half into two RAMs, so the
+// transform reads both values of a pair in one cycle. We add a channel into its
+// position by a read-modify-write over three stages, forwarding the two writes
+// that its read cannot see. A written flag per position makes a position that
+// no channel wrote since the clear read 0.
 
 `include "anm_angle_defs.vh"
 

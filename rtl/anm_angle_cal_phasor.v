@@ -1,11 +1,10 @@
 // Doppler phasors of the calibration unit
 //
-// We take one record descriptor at a time and, for each look it uses, form
-// the phase step psi with one 16 x 16 multiplier over fourteen partial
-// products, then step the phase of slots 0 to 15 through the quarter-wave
-// table into one of two phasor banks. The look engine starts a look on the
-// next full bank and keeps reading it until it starts the following look,
-// so the phasors of look n+1 are formed while the channels of look n flow.
+// For each look of a descriptor we form the phase step psi on one 16 x 16
+// multiplier and step the phases of slots 0 to 15 through the quarter-wave
+// table into one of two phasor banks. A bank is read until the following look
+// starts, so the phasors of look n+1 are formed while the channels of look n
+// flow.
 
 `include "anm_angle_defs.vh"
 

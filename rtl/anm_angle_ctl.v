@@ -1,12 +1,10 @@
 // Angle job sequencer
 //
-// We start the head job, read the 192 channel entries of its bank for the
-// config check and, if the job passes, read its CFAR records ahead of the
-// transform, at most five records between the oldest unacknowledged angle
-// record and the newest read. Each record beat gives the looks used, a
-// descriptor for peak, one for cal when a look is used, and one snapshot read
-// per used look. The job ends when every angle record is acknowledged and the
-// units are idle, or after it unwinds from a bus error, an abort or the
+// We start the head job, check its fields and the channel entries of its bank,
+// and then read its CFAR records a few ahead of the transform. Each record
+// gives a descriptor to peak and, when it uses a look, one to cal and one
+// snapshot read per look. The job ends when every angle record is
+// acknowledged, or when the units are idle after a bus error, an abort or the
 // watchdog.
 
 `include "anm_angle_defs.vh"
@@ -128,7 +126,7 @@ module anm_angle_ctl (
 
   // Fields of the running job. The sequencer reads only these.
   wire [COUNT_W-1:0] job_count = job_cfg_reg[`ANG_JOB_COUNT];
-  wire [2:0] job_looks = job_cfg_reg[`ANG_JOB_LOOKS];
+  wire [`ANM_NLOOK_W-1:0] job_looks = job_cfg_reg[`ANG_JOB_LOOKS];
   wire [LMASK_W-1:0] job_mask = job_cfg_reg[`ANG_JOB_MASK];
   wire job_stagger = job_cfg_reg[`ANG_JOB_STAGGER];
   wire job_comp = job_cfg_reg[`ANG_JOB_COMP];
@@ -360,7 +358,7 @@ module anm_angle_ctl (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [LMASK_W-1:0] rec_blank = word0[31:28];
   wire [2:0] rec_matched = word0[27:25];
-  wire [1:0] rec_state = word1[27:26];
+  wire [`ANM_ST_STATE_W-1:0] rec_state = word1[27:26];
   wire rec_paired = (rec_state == `ANM_ST_RESOLVED) || (rec_state == `ANM_ST_AMBIGUOUS);
   wire [LMASK_W-1:0] stagger_keep = {rec_matched & {3{rec_paired}}, 1'b1};
   wire [LMASK_W-1:0] looks_open = mask_reg & ~rec_blank & look_span_reg;

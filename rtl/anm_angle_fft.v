@@ -1,13 +1,10 @@
 // Two-dimensional FFT of the angle grids, two samples a cycle
 //
-// The azimuth pass reads a look's grid row by row, a pair g[e][p], g[e][p+Na/2]
-// a cycle, through a chain of seven pipelined DIF stages, of which the last
-// log2(Na) are used, and writes the bins into one of two transpose buffers.
-// The elevation pass reads a full buffer column by column through three more
-// stages and a column reorder into the output FIFO, while the azimuth pass of
-// the next look fills the other buffer. The grid buffer goes back to cal two
-// cycles after its last read, and the elevation pass only starts a column when
-// the FIFO has room for all of it, so fo_ready can stall at any time.
+// The azimuth pass reads a look's grid a pair a cycle through seven pipelined
+// DIF stages, of which the last log2(Na) are used, into one of two transpose
+// buffers. The elevation pass reads the other buffer column by column through
+// three more stages and a column reorder into the output FIFO. A column starts
+// only when the FIFO has room for all of it, so fo_ready can stall at any time.
 
 `include "anm_angle_defs.vh"
 
@@ -75,10 +72,10 @@ module anm_angle_fft (
   wire one_row;
 
   // Job settings, registered every cycle; job_cfg is stable through the job
-  wire [2:0] job_na_log2 = job_cfg[`ANG_JOB_NA_LOG2];
-  wire [2:0] job_ne_log2 = job_cfg[`ANG_JOB_NE_LOG2];
+  wire [`ANG_LOG2_W-1:0] job_na_log2 = job_cfg[`ANG_JOB_NA_LOG2];
+  wire [`ANG_LOG2_W-1:0] job_ne_log2 = job_cfg[`ANG_JOB_NE_LOG2];
 
-  reg [2:0] na_log2_reg;
+  reg [`ANG_LOG2_W-1:0] na_log2_reg;
   reg [1:0] ne_log2_reg;
   reg [PAIR_W-1:0] pair_last_reg;
   reg [EL_W-1:0] row_last_reg;

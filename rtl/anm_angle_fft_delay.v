@@ -1,9 +1,4 @@
 // Fixed delay line of the FFT commutators
-//
-// The data of a delay of four or more sits in a two-port RAM used as a ring,
-// written at the pointer and read one entry ahead, so a word leaves exactly
-// DEPTH cycles after it entered. Shorter delays are plain registers. The tag
-// (valid and look bits) runs beside the data in reset flops.
 
 `include "anm_defs.vh"
 
@@ -23,7 +18,7 @@ module anm_angle_fft_delay #(
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  // Tags
+  // Tags, in reset flops beside the data
   reg [TAG_W-1:0] tag_reg[0:DEPTH-1];
   integer slot;
 
@@ -42,7 +37,9 @@ module anm_angle_fft_delay #(
 
   assign out_tag = tag_reg[DEPTH-1];
 
-  // Data
+  // Data. From four words on we use a ring in the two-port RAM, read one
+  // entry ahead of the write, so a word leaves exactly DEPTH cycles after it
+  // entered.
   generate
     if (DEPTH >= 4) begin : g_ring
       reg  [PTR_W-1:0] ptr_reg;

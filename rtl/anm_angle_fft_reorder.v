@@ -1,9 +1,4 @@
 // Column reorder of the elevation pass
-//
-// The elevation stages leave the bins of a column in bit-reversed order, two
-// a cycle. We collect a column of four or eight bins, and in the cycle its
-// last pair arrives we copy it in natural order into an output register that
-// shifts out two bins a cycle, so the next column can fill behind it.
 
 `include "anm_angle_defs.vh"
 
@@ -27,13 +22,15 @@ module anm_angle_fft_reorder #(
 
   integer bin;
 
-  // Collect
+  // Collect. The stages leave a column in bit-reversed order, so we gather
+  // it here and copy it in natural order into the shift register in the cycle
+  // its last pair arrives. The next column then fills behind it.
   reg [1:0] fill_reg;
   wire in_valid = in_tag[0];
   wire [1:0] fill_last = eight ? 2'd3 : 2'd1;
   wire complete = in_valid && (fill_reg == fill_last);
-  wire [2:0] bin0 = eight ? {1'b0, fill_reg[0], fill_reg[1]} : {2'b00, fill_reg[0]};
-  wire [2:0] bin1 = bin0 + (eight ? 3'd4 : 3'd2);
+  wire [`ANG_EL_W-1:0] bin0 = eight ? {1'b0, fill_reg[0], fill_reg[1]} : {2'b00, fill_reg[0]};
+  wire [`ANG_EL_W-1:0] bin1 = bin0 + (eight ? 3'd4 : 3'd2);
 
   reg [CW-1:0] column_reg[0:BINS-1];
   reg [CW-1:0] column[0:BINS-1];

@@ -1,13 +1,9 @@
 // One radix-2 decimation-in-frequency stage of the angle FFT
 //
-// The stage takes two samples a cycle, x[i] on lane 0 and x[i+HALF] on lane
-// 1, with i running over the butterflies in natural order. A commutator in
-// front pairs up the outputs of the stage before it: lane 1 is held HALF
-// cycles, and in the second half of every block of 2*HALF tokens the held
-// lower-half values are swapped in for later, so lane 0 is also held HALF
-// cycles. The first stage in use takes its pairs from the feed instead. The
-// butterfly adds, then multiplies the difference by the twiddle and rounds
-// it, one register stage each.
+// The stage takes x[i] on lane 0 and x[i+HALF] on lane 1, with i in natural
+// order. A commutator in front pairs up the outputs of the stage before, and
+// the first stage in use takes its pairs from the feed instead. The butterfly
+// adds, then multiplies the difference by the twiddle and rounds it.
 
 `include "anm_angle_defs.vh"
 

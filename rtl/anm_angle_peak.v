@@ -1,11 +1,10 @@
-// Power, peak search, offsets, dB and angle records of the angle block
+// Angle peak unit
 //
-// The spectra of a record's looks are summed into a banked power buffer, and
-// the last look's sums stream through the local-maximum search, so the search
-// overlaps the transform's output. The two best peaks then get their offsets,
-// dB and threshold test in a fixed pipeline, and each record descriptor takes
-// its result in record order and leaves as one write request and one beat.
-// An empty record takes no result and is written in its turn.
+// The spectra of a record's looks are summed into a power buffer, and the last
+// look's sums stream through the local-maximum search. The two best peaks get
+// their offsets, dB and threshold test in a fixed pipeline, and each record
+// descriptor takes its result in record order and leaves as one write. An
+// empty record takes no result and is written in its turn.
 
 `include "anm_angle_defs.vh"
 

@@ -1,10 +1,8 @@
 // Offsets, dB and second-peak test of a record's two peaks
 //
-// A search result is taken in two cycles, peak 1 and then peak 2, through
-// one azimuth and one elevation interpolator and one logarithm, so a new
-// record can start every other cycle. The threshold product runs beside
-// them, and the peak fields meet at the end of a fixed pipeline, where the
-// pair leaves as one result.
+// Peak 1 and then peak 2 go through one azimuth and one elevation interpolator
+// and one logarithm, so a record can start every other cycle. The threshold
+// product runs beside them, and the two peaks leave together as one result.
 
 `include "anm_angle_defs.vh"
 

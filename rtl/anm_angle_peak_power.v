@@ -1,11 +1,8 @@
 // Bin power summed over the looks of an angle record
 //
-// Each transfer brings two consecutive bins, so even bins sit in one RAM bank
-// and odd bins in the other, both at the transfer's place in the look. The
-// first look of a record writes its power, later looks add theirs to what
-// the banks hold, and the last look adds without writing and hands the sums
-// on in transfer order. The 49-bit sums are formed a half at a time, the
-// lower half a stage ahead of the upper one, to keep each carry chain short.
+// Even bins sit in one RAM bank and odd bins in the other. The first look of a
+// record writes its power, later looks add theirs to what the banks hold, and
+// the last look adds without writing and hands the sums on in transfer order.
 
 `include "anm_angle_defs.vh"
 

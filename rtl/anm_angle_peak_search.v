@@ -1,12 +1,9 @@
 // Streaming local-maximum search over the summed power of a record
 //
-// The last look's sums enter a delay line two bins a push, in bin order
-// (azimuth-major), and each pair is tested when it reaches the middle tap,
-// where its 3x3 neighbourhood sits at fixed ages for the elevation size.
-// Azimuth wraps, so we keep the first two columns and push them again after
-// the stream, followed by filler pushes that carry the last test to the tap.
-// Local maxima merge two a cycle into the best two by power, the earlier bin
-// winning a tie, with the four axis neighbours kept for the offsets.
+// The last look's sums enter a delay line two bins a push, and each pair is
+// tested at the middle tap, where its 3x3 neighbourhood sits at fixed ages.
+// Azimuth wraps, so we push the first two columns again after the stream.
+// Local maxima merge two a cycle into the best two by power.
 
 `include "anm_angle_defs.vh"
 
@@ -69,7 +66,8 @@ module anm_angle_peak_search (
   wire [STORE_W:0] first_column_pairs = ne_one ? 4'd1 : (4'd1 << (ne_log2 - 2'd1));
   wire [FLUSH_W-1:0] flush_pushes = first_column_pairs + FILLER[FLUSH_W-1:0];
 
-  // Stream and flush control
+  // Stream and flush control. After the stream we push the stored columns
+  // again, then fillers that carry the last test to the tap.
   reg [PAIR_W-1:0] pair_reg;
   reg flush_reg;
   reg [FLUSH_W-1:0] flush_count_reg;
@@ -412,7 +410,7 @@ module anm_angle_peak_search (
     s1_odd_reg       <= {odd_centre, odd_left, odd_right, odd_up, odd_down, odd_bin};
   end
 
-  // Stage 2: merge into the best two
+  // Stage 2: merge into the best two, the earlier bin winning a tie
   function beats;
     input [POWER_W-1:0] challenger_power;
     input [BIN_W-1:0] challenger_bin;

@@ -1,13 +1,9 @@
-// Register file of the angle block: job words and table banks
+// Register file of the angle block
 //
-// Software stages a job and pushes it onto the job queue, whose words we keep,
-// and the sequencer takes the head while head_valid is high. We keep the
-// running job's bank and tag until it ends and its result entry goes to the
-// front end. Each table bank has RAMs of its own, read by the config check and
-// the calibration while a job uses the bank, and TABLE_DATA only reaches a
-// bank that neither the running job nor a queued job names. The APB rules, the
-// control registers and the result queue are in anm_apb_front, shared with
-// anm_regs.
+// We keep the staged job words, the job queue, the running job's bank and tag,
+// and the two table banks. TABLE_DATA only reaches a bank that neither the
+// running job nor a queued job names. The APB rules, the control registers and
+// the result queue are in anm_apb_front, shared with anm_regs.
 
 `include "anm_angle_defs.vh"
 
@@ -64,7 +60,7 @@ module anm_angle_regs (
     output wire [    `ANG_CHAN_W-1:0] cal_chan_entry,
     input  wire                       cal_coef_en,
     input  wire [`ANG_COEF_IDX_W-1:0] cal_coef_index,
-    output wire [               31:0] cal_coef
+    output wire [  2*`ANG_COEF_W-1:0] cal_coef
 );
 
   localparam DATA_W = `ANM_APB_DATA_W;

@@ -1,9 +1,4 @@
-// One table bank of the angle block, channel entries and coefficients
-//
-// The 768 coefficients are kept in three RAMs of 256 entries, selected by
-// the two top bits of the index. A single 768-entry array would be mapped to
-// a 2,048-deep macro and leave most of it unused. Read data is valid in the
-// cycle after a read, as for the RAM wrapper.
+// Table bank of the angle block, channel entries and coefficients
 
 `include "anm_angle_defs.vh"
 
@@ -76,7 +71,8 @@ module anm_angle_regs_bank (
 
   assign chan_rdata = chan_read_high_reg ? chan_high_rdata : chan_low_rdata;
 
-  // Coefficient parts
+  // Coefficients in three RAMs of 256, picked by the top two index bits. One
+  // 768-entry array would be mapped to a 2,048-deep macro, mostly unused.
   wire [PART_SEL_W-1:0] part = coef_index[`ANG_COEF_IDX_W-1:PART_ADDR_W];
   wire [PART_ADDR_W-1:0] part_addr = coef_index[PART_ADDR_W-1:0];
   reg [PART_SEL_W-1:0] part_read_reg;

@@ -1,4 +1,4 @@
-// anm_angle_cal checks: handshakes, buffer ownership, looks per descriptor and beats per look
+// Bound checks of the calibration unit
 
 `include "anm_angle_defs.vh"
 

@@ -1,4 +1,4 @@
-// APB4 and AXI4 port rules of anm_angle
+// Port checks of the angle block
 
 `include "anm_angle_defs.vh"
 
@@ -11,7 +11,7 @@ module anm_angle_chk (
     input logic                       s_apb_pwrite,
     input logic [`ANM_APB_ADDR_W-1:0] s_apb_paddr,
     input logic [`ANM_APB_DATA_W-1:0] s_apb_pwdata,
-    input logic [                3:0] s_apb_pstrb,
+    input logic [`ANM_APB_STRB_W-1:0] s_apb_pstrb,
     input logic [                2:0] s_apb_pprot,
     input logic [`ANM_APB_DATA_W-1:0] s_apb_prdata,
     input logic                       s_apb_pready,

@@ -1,5 +1,4 @@
-// Angle sequencer rules and the job-end bound, bound at the top so that the
-// read and write latencies can be measured on the AXI port
+// Bound checks of the angle sequencer
 
 `include "anm_angle_defs.vh"
 
@@ -72,7 +71,7 @@ module anm_angle_ctl_chk #(
     input logic                    m_axi_bready
 );
 
-  // Job-end bound of the specification
+  // Job-end bound
   localparam longint T_CHK = 192;
   localparam longint RECORD_MARGIN = 32;
   localparam int AHEAD_LIMIT = 5;
@@ -600,6 +599,8 @@ module anm_angle_ctl_chk #(
 
 endmodule
 
+// Bound at the top, where the read and write latencies can be measured on
+// the AXI port
 bind anm_angle anm_angle_ctl_chk u_angle_ctl_chk (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -1,4 +1,4 @@
-// fft checks: handshakes, grid buffer ownership, output order and look order
+// Bound checks of the angle FFT
 
 `include "anm_angle_defs.vh"
 

@@ -1,4 +1,4 @@
-// Angle peak checker: handshakes, one record per descriptor in index order, addresses, empty records and unwind
+// Bound checks of the angle peak unit
 
 `include "anm_angle_defs.vh"
 

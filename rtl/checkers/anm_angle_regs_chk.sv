@@ -1,4 +1,4 @@
-// Angle block register file: APB rules, queues, banks and interrupts
+// Bound checks of the angle register file
 
 `include "anm_angle_defs.vh"
 
@@ -15,7 +15,7 @@ module anm_angle_regs_chk #(
     input logic [`ANM_APB_ADDR_W-1:0] paddr,
     input logic                       pwrite,
     input logic [`ANM_APB_DATA_W-1:0] pwdata,
-    input logic [                3:0] pstrb,
+    input logic [`ANM_APB_STRB_W-1:0] pstrb,
     input logic [`ANM_APB_DATA_W-1:0] prdata,
     input logic                       pready,
     input logic                       pslverr,

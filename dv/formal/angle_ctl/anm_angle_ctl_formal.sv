@@ -41,7 +41,7 @@ module anm_angle_ctl_formal #(
     input logic [             2:0] misaligned_in
 );
 
-  // Job-end bound of the specification
+  // Job-end bound
   localparam int T_CHK = 192;
   localparam int MARGIN = 32;
 
@@ -51,7 +51,7 @@ module anm_angle_ctl_formal #(
 
   // Response times of the neighbours, in cycles. R and W are the longest read
   // and write latencies, T_LOOK and T_REC the unit times of one look and one
-  // record, and DRAIN the drain time of the specification, max(R, W, 8).
+  // record, and DRAIN the drain time, max(R, W, 8).
   localparam int R = 2;
   localparam int W = 2;
   localparam int T_LOOK = 3;
@@ -196,9 +196,8 @@ module anm_angle_ctl_formal #(
   end
 
   // Job bookkeeping. A job is open from the cycle after job_start up to and
-  // including its job_end cycle, and age is the cycle number of the
-  // specification, 0 in the job_start cycle. The watchdog copy reaches zero
-  // in cycle B + 1.
+  // including its job_end cycle, and age counts its cycles from 0 in the
+  // job_start cycle. The watchdog copy reaches zero in cycle B + 1.
   logic job_open_reg;
   logic [AGE_W-1:0] age_reg;
   logic budget_set_reg;

@@ -1,5 +1,4 @@
-# Job-end proofs of the angle sequencer, unbounded by k-induction, and their
-# reach runs
+# Job-end proofs of the angle sequencer and their reach runs
 
 FORMAL_JOBS += formal-angle_ctl
 

@@ -1,5 +1,4 @@
-# Grid buffer ownership proof of the calibration unit, unbounded by
-# k-induction, and its reach runs
+# Grid buffer ownership proof of the calibration unit and its reach runs
 
 FORMAL_JOBS += formal-angle_grid
 

@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Write the jobs of the angle calibration unit test, with grids from the model.
-
-Each job gives the fields the unit reads, its table bank, the testbench's
-stall and unwind settings, and the descriptors of its records with every
-look's 192 samples and expected grid. Run from the repository root.
-"""
+"""Jobs of the calibration unit test, with grids from the model."""
 
 import argparse
 import os

@@ -39,7 +39,7 @@ module tb_anm_angle_cal;
   logic [     `ANG_CHAN_W-1:0] cal_chan_entry;
   logic                        cal_coef_en;
   logic [ `ANG_COEF_IDX_W-1:0] cal_coef_index;
-  logic [                31:0] cal_coef;
+  logic [   2*`ANG_COEF_W-1:0] cal_coef;
   logic                        look_valid;
   logic                        look_ready = 1'b0;
   logic                        look_buf;

@@ -1,8 +1,4 @@
-# Angle calibration unit test against the model's grids: every grid size,
-# compensation settings, shared positions, saturation, disabled channels,
-# stalls and unwinds, in the simulator from reset and from a random start
-# state, and in make test-full also under Verilator from a random start state.
-# make lint-angle_cal and make elab-angle_cal check the unit alone.
+# Calibration unit test against the model's grids
 
 CAL_VECTORS := $(BUILD_DIR)/angle_cal/vectors.txt
 CAL_RTL_F := dv/units/angle_cal/angle_cal_rtl.f
@@ -23,6 +19,7 @@ test-angle_cal: $(CAL_VECTORS)
 $(BUILD_DIR)/units-verilator/runs/angle_cal/result: $(CAL_VECTORS)
 $(BUILD_DIR)/units-verilator/runs/angle_cal/result: VLT_RUN_FLAGS += +vectors=$(CAL_VECTORS)
 
+# Lint and synthesis read of the unit alone
 lint-angle_cal:
 	verilator --lint-only -Wall -f $(CAL_RTL_F) $(MACRO_MODELS) --top-module anm_angle_cal
 	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -f $(CAL_RTL_F) rtl/checkers/anm_angle_cal_chk.sv \

@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Stimulus and expected output of the angle FFT unit test, from the model.
-
-Writes three files into the output folder: jobs.txt (one job a line), grid.hex
-(every look's grid g[e][a], one {im, re} word of 24-bit parts a line, looks in
-order) and expect.hex (every look's transfers in port order, {im1, re1, im0,
-re0} of 25-bit parts a line).
-"""
+"""Stimulus and expected output of the FFT unit test, from the model."""
 
 import argparse
 import os
@@ -44,7 +38,9 @@ class Writer:
             na_log2, ne_log2, len(grids), fo, cal, per_record, stop, stop_cycle, tag))
 
     def write(self, folder):
-        # The job list goes last, so make takes it as the sign of a whole set
+        # A grid word is {im, re} of 24-bit parts and an expected word one transfer
+        # {im1, re1, im0, re0} of 25-bit parts. The job list goes last, so make
+        # takes it as the sign of a whole set.
         os.makedirs(folder, exist_ok=True)
         write_hex(os.path.join(folder, "grid.hex"), self.grid, 12)
         write_hex(os.path.join(folder, "expect.hex"), self.expect, 25)

@@ -1,6 +1,4 @@
-# Angle FFT unit test against the model's transforms, in the simulator from
-# reset and from a random start state, and in make test-full also under
-# Verilator from a random start state
+# FFT unit test against the model's transforms
 
 UNIT_TESTS += test-angle_fft
 FULL_UNIT_TESTS += test-angle_fft-verilator

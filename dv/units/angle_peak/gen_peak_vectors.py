@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Write the jobs of the angle peak unit test, with records from the model.
-
-Each job line gives the grid, the threshold, the record base and the
-testbench's gap, stall and unwind settings. Each record follows as its
-descriptor, the transfers of every look it uses (two bins a transfer, in the
-transform's output order) and the eight words the model writes. Run from the
-repository root.
-"""
+"""Jobs of the peak unit test, with records from the model."""
 
 import argparse
 import os

@@ -1,5 +1,4 @@
-# Angle peak unit test on vectors from the model, in the simulator from reset
-# and from a random start state, and in make test-full also under Verilator
+# Peak unit test against the model's records
 
 UNIT_TESTS += test-angle_peak
 FULL_UNIT_TESTS += test-angle_peak-verilator

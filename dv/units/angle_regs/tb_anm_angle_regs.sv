@@ -146,7 +146,7 @@ module tb_anm_angle_regs;
     end
   endfunction
 
-  // Scoreboard of the specification: registers, queues and tables
+  // Scoreboard of registers, queues and tables
 
   typedef struct packed {
     logic [2:0]  code;
@@ -572,7 +572,7 @@ module tb_anm_angle_regs;
     access (1'b0, a, $urandom, 4'h0, rdata_unused, err_unused);
   endtask
 
-  // Write expecting the given PSLVERR, as the specification states it
+  // Write expecting the given PSLVERR
   task automatic wr_expect(input logic [15:0] a, input logic [31:0] d, input bit error,
                            input string what);
     bit err;

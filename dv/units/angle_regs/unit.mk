@@ -1,7 +1,4 @@
-# Angle register file unit test, in the simulator from reset and from a random
-# start state, and in make test-full also under Verilator from a random start
-# state. The header check compares the software header with the angle block
-# specification and defines.
+# Register file unit test and software header check
 
 UNIT_TESTS += test-angle_regs
 FULL_UNIT_TESTS += test-angle_regs-verilator
@@ -13,6 +10,7 @@ test-angle_regs:
 	$(call sim_run,dv/units/angle_regs/angle_regs.f,tb_anm_angle_regs,1,)
 	$(call sim_run_random,dv/units/angle_regs/angle_regs.f,tb_anm_angle_regs,2,,anm_angle_regs)
 
+# The software header against the interface page and the defines
 header-check-angle:
 	$(PYTHON) dv/model/check_angle_header.py --work $(BUILD_DIR)/header-angle
 
