@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Write rtl/anm_angle_quarter.v, the quarter-wave sine table of the phasors.
-
-Entry i holds floor(32768*sin(pi*i/512) + 0.5) for i = 0 to 256. Run from the
-repository root.
-"""
+"""Write rtl/anm_angle_quarter.v, the quarter-wave sine table of the phasors."""
 
 import math
 import sys
@@ -44,4 +40,5 @@ def main(path):
 
 
 if __name__ == "__main__":
+    # Run from the repository root
     main(sys.argv[1] if len(sys.argv) > 1 else "rtl/anm_angle_quarter.v")

@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Write rtl/anm_angle_twiddle.v, the twiddle table of the angle FFT.
-
-Entry k holds Wc = floor(65536*cos(2*pi*k/128) + 0.5) and Ws = floor(65536*
-sin(2*pi*k/128) + 0.5) for k = 0 to 63, as 18-bit signed values. Run from the
-repository root.
-"""
+"""Write rtl/anm_angle_twiddle.v, the twiddle table of the angle FFT."""
 
 import math
 import sys
@@ -59,4 +54,5 @@ def main(path):
 
 
 if __name__ == "__main__":
+    # Run from the repository root
     main(sys.argv[1] if len(sys.argv) > 1 else "rtl/anm_angle_twiddle.v")

@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Write rtl/anm_log2_table.v, the mantissa table of the SNR log2 unit.
-
-Entry i holds log2(1 + i/64) and the step to entry i+1, both with 18
-fraction bits, rounded to nearest. Run from the repository root.
-"""
+"""Write rtl/anm_log2_table.v, the mantissa table of the SNR log2 unit."""
 
 import math
 import sys
@@ -53,4 +49,5 @@ def main(path):
 
 
 if __name__ == "__main__":
+    # Run from the repository root
     main(sys.argv[1] if len(sys.argv) > 1 else "rtl/anm_log2_table.v")

@@ -1,52 +1,5 @@
 #!/usr/bin/env python3
-"""Angle accuracy of the bit-exact model against a double-precision FFT.
-
-Each target is one record with a single point target. The bit-exact model
-builds the calibrated grid g, runs the fixed-point transform and writes the
-angle record, and numpy.fft transforms the same grid g in double precision.
-The two differ only by the arithmetic of the transform, so we bound that
-difference from the specification's rules and measure the rest.
-
-Fixed-point error bound. A twiddle product t(z, k) rounds each part once,
-to within 1/2, so it adds an error of at most rho = sqrt(2)/2, and the
-18-bit twiddle differs from exp(-j*2*pi*k/128) by at most delta =
-sqrt(2)*2^-17, which adds at most delta*|z|. The sums of the butterflies are
-exact, and the 25-bit parts never wrap (the model checks every value). In a
-transform of size N = 2^n, stage s feeds each output through h = N/2^(s+1)
-nodes, each then multiplied by at most n-1-s further twiddles of magnitude at
-most gamma = max |Wc + jWs|/65536 = 1 + 4.7e-6. The last stage has twiddle 0,
-which is exact. The nodes of one block of a stage are sums over disjoint sets
-of the inputs, so their quantization errors add up to at most delta*S1, with
-S1 the sum of the input magnitudes. Summed over the stages, one pass adds
-
-    E1(N, S1) <= gamma^(n-1) * (rho*(N-2) + (n-1)*delta*S1)
-
-to every output. The azimuth pass adds this to each of the Ne rows, and the
-elevation transform of those errors adds them up with unit factors. The
-elevation pass then adds its own E1 on inputs of magnitude sum at most S1
-plus the azimuth errors. With S1 = sum over the grid of |g[e][a]|, the error
-of every spectrum value of a look is at most
-
-    E = Ne*E1(Na, S1/Ne) + E1(Ne, S1 + Ne*E1(Na, S1/Ne))
-
-(taking Ne*E1(Na, S1/Ne) as the sum of the row errors, which is exact in
-the S1 term because the rows' S1 add up). A power P = sum over the looks of
-|F|^2 then differs from the double value by at most
-dP = sum over the looks of 2*|F|*E + E^2, plus 1e-12*P for the double FFT's
-own rounding. When the double FFT's largest bin exceeds its second largest by
-more than dP of the largest plus the largest dP of any bin, no other bin can
-overtake it in fixed point, so the model's peak 1 must be that bin. For a
-128 x 8 grid E is about 717 LSB plus 1e-4*S1.
-
-Targets, from the requirements: peak bins equal wherever that margin holds,
-offsets within 2^-9 bin (8 LSB of 2^-12 bin) of 4096*(p+ - p-)/(2c) on the
-double powers, and DB within 2/256 dB of 256*10*log10(P) on the double power.
-The targets hold only where the signal stands well above the rounding of
-the transform, which adds some tens of LSB to a 128 x 8 spectrum. Each target
-is therefore drawn for a coherent peak of PEAK_MIN to PEAK_MAX in each look's
-spectrum (before the loss of a target between bins), with a per-channel SNR
-of SNR_MIN to SNR_MAX dB, and the run prints the smallest peak it met.
-"""
+"""Angle accuracy of the bit-exact model against a double-precision FFT."""
 
 import argparse
 import math
@@ -61,23 +14,44 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import anm_angle_model as ang  # noqa: E402
 import angle_scene as scene  # noqa: E402
 
+# Fixed-point error of the transform. The model and numpy.fft transform the
+# same calibrated grid g, so they differ only by the arithmetic, which we bound
+# here. A twiddle product rounds each part once, so it adds at most RHO. The
+# 18-bit twiddle is within DELTA of exp(-j*2*pi*k/128), which adds at most
+# DELTA*|z|, and a twiddle can grow a value by GAMMA. Butterfly sums are exact
+# and the 25-bit parts never wrap (the model checks every value).
 RHO = math.sqrt(2) / 2
 DELTA = math.sqrt(2) * 2.0 ** -17
 GAMMA = max(math.hypot(c, s) for c, s in zip(ang.TWIDDLE_C, ang.TWIDDLE_S)) / 65536
 DOUBLE_MARGIN = 1e-12
 
+# The accuracy targets hold only where the signal stands well above the
+# rounding of the transform, which adds some tens of LSB to a 128 x 8
+# spectrum. So each target is drawn for a coherent peak of PEAK_MIN to
+# PEAK_MAX in each look's spectrum, before the loss between bins, and the run
+# prints the smallest peak it met.
 PEAK_MIN = 2.0 ** 16
 PEAK_MAX = 2.0 ** 22
 AMP_MAX = 24000.0
 SNR_MIN = 0.0
 SNR_MAX = 30.0
 RECORDS_PER_JOB = 50
+
+# Offsets within 2^-9 bin of 4096*(p+ - p-)/(2c) on the double powers, in LSB
+# of 2^-12 bin, and DB within 2/256 dB of 256*10*log10(P)
 OFFSET_LIMIT = 8.0
 DB_LIMIT = 2.0
 
 
 def pass_bound(n_log2, s1):
-    """E1: error bound of one pass of size 2^n_log2 on inputs of magnitude sum s1."""
+    """E1: error bound of one pass of size 2^n_log2 on inputs of magnitude sum s1.
+
+    In a transform of size N = 2^n, stage s feeds each output through
+    N/2^(s+1) nodes, each then multiplied by at most n-1-s further twiddles.
+    The last stage has twiddle 0, which is exact. The nodes of one block of a
+    stage sum disjoint sets of the inputs, so their twiddle errors add up to
+    at most DELTA*s1.
+    """
     if n_log2 < 2:
         return 0.0
     size = 1 << n_log2
@@ -85,14 +59,24 @@ def pass_bound(n_log2, s1):
 
 
 def error_bound(na_log2, ne_log2, s1):
-    """E: bound on |F - F_exact| of every spectrum value of one look."""
+    """E: bound on |F - F_exact| of every spectrum value of one look.
+
+    The azimuth pass adds E1 to each of the Ne rows, and the elevation
+    transform adds those errors up with unit factors. The elevation pass then
+    adds its own E1 on inputs of magnitude sum at most s1 plus the azimuth
+    errors. For a 128 x 8 grid E is about 717 LSB plus 1e-4*s1.
+    """
     ne = 1 << ne_log2
     rows = ne * pass_bound(na_log2, s1 / ne)
     return rows + pass_bound(ne_log2, s1 + rows)
 
 
 def power_bound(spectra, bounds):
-    """dP of every bin from the double spectra (L, Ne, Na) and each look's E."""
+    """dP of every bin from the double spectra (L, Ne, Na) and each look's E.
+
+    dP is the sum over the looks of 2*|F|*E + E^2, plus DOUBLE_MARGIN*P for
+    the rounding of the double FFT itself.
+    """
     bounds = np.asarray(bounds, dtype=np.float64)[:, None, None]
     magnitude = np.abs(spectra) + 1e-6
     power = (magnitude ** 2).sum(axis=0)
@@ -191,6 +175,9 @@ def measure_job(job, bank, mem, tally, label):
         magnitude = np.abs(spectra[:, double["peak"][1], double["peak"][0]]).min()
         tally.smallest_peak = min(tally.smallest_peak, float(magnitude))
 
+        # Where the double peak leads the second bin by more than its own dP
+        # plus the largest dP, no bin can overtake it in fixed point, so peak 1
+        # must be that bin
         margin = float(slack[double["peak"][1], double["peak"][0]] + slack.max())
         if double["top"] - double["second"] > margin:
             tally.compared += 1
@@ -221,8 +208,8 @@ def measure_job(job, bank, mem, tally, label):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--count", type=int, default=10_000)
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--count", type=int, default=10_000, help="targets to draw, one a record")
+    parser.add_argument("--seed", type=int, default=1, help="seed of the draw")
     args = parser.parse_args()
 
     start = time.process_time()

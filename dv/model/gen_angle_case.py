@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Build one angle top-level case: mem.hex, apb.txt and expect.txt.
-
-Usage: gen_angle_case.py CASE.json OUTDIR
-       gen_angle_case.py --random SEED OUTDIR
-       gen_angle_case.py --sim-list LIST --cases DIR [--names]
-"""
+"""Build one angle top-level case: mem.hex, apb.txt and expect.txt."""
 
 import argparse
 import copy
@@ -763,13 +758,19 @@ def sim_list(list_path, cases_dir, names):
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("case", nargs="?")
-    parser.add_argument("out", nargs="?")
-    parser.add_argument("--random", type=int, metavar="SEED")
-    parser.add_argument("--sim-list")
-    parser.add_argument("--cases")
-    parser.add_argument("--names", action="store_true")
+    parser = argparse.ArgumentParser(
+        description=__doc__,
+        usage="%(prog)s CASE.json OUTDIR\n"
+              "       %(prog)s --random SEED OUTDIR\n"
+              "       %(prog)s --sim-list LIST --cases DIR [--names]")
+    parser.add_argument("case", nargs="?", help="case file, or OUTDIR with --random")
+    parser.add_argument("out", nargs="?", help="folder for the case files")
+    parser.add_argument("--random", type=int, metavar="SEED", help="draw the case from a seed")
+    parser.add_argument("--sim-list", metavar="LIST",
+                        help="check the list of cases that CI runs in the simulator from X")
+    parser.add_argument("--cases", metavar="DIR", help="folder of case files, with --sim-list")
+    parser.add_argument("--names", action="store_true",
+                        help="with --sim-list, print the listed names one a line")
     args = parser.parse_args()
     if args.sim_list:
         return sim_list(args.sim_list, args.cases, args.names)

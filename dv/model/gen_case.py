@@ -1,8 +1,5 @@
 #!/usr/bin/env python3
-"""Build one top-level test case: mem.hex, apb.txt and expect.txt.
-
-Usage: gen_case.py CASE.json OUTDIR
-"""
+"""Build one top-level test case: mem.hex, apb.txt and expect.txt."""
 
 import argparse
 import copy
@@ -1732,9 +1729,9 @@ def write_expect(path, beats, records, free):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("case")
-    parser.add_argument("outdir")
-    parser.add_argument("--quiet", action="store_true")
+    parser.add_argument("case", help="case file (CASE.json)")
+    parser.add_argument("outdir", help="folder for the three files")
+    parser.add_argument("--quiet", action="store_true", help="print no summary")
     args = parser.parse_args()
     with open(args.case) as handle:
         spec = json.load(handle)

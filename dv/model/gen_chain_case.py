@@ -1,8 +1,5 @@
 #!/usr/bin/env python3
-"""Build one chained case: a scene through the CFAR block, then the angle block.
-
-Usage: gen_chain_case.py CASE.json OUTDIR
-"""
+"""Build one chained case: a scene through the CFAR block, then the angle block."""
 
 import argparse
 import json
@@ -83,9 +80,9 @@ def cfar_case(spec):
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("case")
-    parser.add_argument("out")
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", help="case file (CASE.json)")
+    parser.add_argument("out", help="folder for the case files")
     args = parser.parse_args()
     spec = json.loads(Path(args.case).read_text())
     out = Path(args.out)

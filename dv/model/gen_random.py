@@ -1,8 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one constrained-random top-level case from a seed and write its JSON.
-
-Usage: gen_random.py SEED [--profile ci|long] [-o CASE.json]
-"""
+"""Draw one constrained-random top-level case from a seed and write its JSON."""
 
 import argparse
 import json
@@ -993,8 +990,10 @@ def case_text(spec):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("seed", type=int)
-    parser.add_argument("--profile", choices=sorted(PROFILES), default="ci")
-    parser.add_argument("-o", "--output")
+    parser.add_argument("--profile", choices=sorted(PROFILES), default="ci",
+                        help="size of the drawn jobs")
+    parser.add_argument("-o", "--output", metavar="CASE.json",
+                        help="file to write, else standard output")
     args = parser.parse_args()
     spec, prof, changes, clutter = draw_case(args.seed, args.profile)
     settle(spec, prof, changes, clutter)

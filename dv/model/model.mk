@@ -40,8 +40,8 @@ MODEL_TESTS += header-check
 header-check:
 	$(PYTHON) $(MODEL_DIR)/check_header.py --work $(BUILD_DIR)/header
 
-# Angle block model: unit tests and the accuracy figures. targets-angle is
-# the CI form; targets-angle-full is the release form and is not in CI.
+# Angle block model: unit tests and the accuracy figures. targets-angle runs
+# in CI and targets-angle-full at release.
 MODEL_TESTS += model-test-angle targets-angle
 
 .PHONY: model-test-angle targets-angle targets-angle-full

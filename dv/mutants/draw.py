@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Draw planted-fault lines for a set of units and append them to the table.
-
-Candidate lines are RTL statements that hold one of the fixed operators
-below. Lines are drawn with shuf from a seeded byte stream, half from the
-control units and half from the datapath units, and each drawn line gets
-the first operator of the list that applies to it. Rows are only ever
-added, so earlier draws keep their identifiers.
-"""
+"""Draw planted-fault lines for a set of units and append them to the table."""
 
 import argparse
 import csv
@@ -16,7 +9,8 @@ import subprocess
 import sys
 from pathlib import Path
 
-# Fixed operator list: (name, pattern, replacement)
+# Fixed operator list: (name, pattern, replacement). A drawn line gets the
+# first operator that applies to it.
 OPERATORS = [
     ("eq-to-ne", r"==", "!="),
     ("ne-to-eq", r"!=", "=="),
@@ -104,13 +98,19 @@ def shuf_lines(lines, count, seed):
 
 
 def main() -> int:
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--units", default="dv/mutants/units.tsv")
+    parser = argparse.ArgumentParser(
+        description=__doc__,
+        epilog="Rows are only ever added, so earlier draws keep their identifiers.")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv", help="planted-fault table")
+    parser.add_argument("--units", default="dv/mutants/units.tsv",
+                        help="units with their class, files and test")
     parser.add_argument("--draw", required=True, help="names of the units to draw from, comma separated")
-    parser.add_argument("--control", type=int, required=True)
-    parser.add_argument("--datapath", type=int, required=True)
-    parser.add_argument("--seed", required=True)
+    parser.add_argument("--control", type=int, required=True,
+                        help="lines to draw from the control units")
+    parser.add_argument("--datapath", type=int, required=True,
+                        help="lines to draw from the datapath units")
+    parser.add_argument("--seed", required=True,
+                        help="seed of the byte stream that shuf draws with")
     parser.add_argument("--changed-since", metavar="REVISION",
                         help="draw only lines that are new or changed since this git revision")
     args = parser.parse_args()

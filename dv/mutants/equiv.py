@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Prove a surviving planted fault equivalent to the original with eqy.
-
-The row's file is copied twice into a work folder, once as it is (gold) and
-once with the row's fault (gate). dv/mutants/equiv/<id>.eqy names the top
-module and the other files the unit needs, with GOLD and GATE standing for
-the two copies. Only a PASS of eqy counts; anything else fails.
-"""
+"""Prove a surviving planted fault equivalent to the original with eqy."""
 
 import argparse
 import csv
@@ -19,10 +13,14 @@ from run import apply  # noqa: E402
 
 
 def main() -> int:
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--id", required=True)
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--work", default="build/mutant-equiv")
+    parser = argparse.ArgumentParser(
+        description=__doc__,
+        epilog="dv/mutants/equiv/ID.eqy names the top module and the other files the unit "
+               "needs. In it ROOT stands for the repository, GOLD for the row's file as it "
+               "is and GATE for a copy with the fault. Only a pass of eqy counts.")
+    parser.add_argument("--id", required=True, help="row of the table, Mnn")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv", help="planted-fault table")
+    parser.add_argument("--work", default="build/mutant-equiv", help="folder of the copy and the eqy job")
     parser.add_argument("--jobs", type=int, default=1, help="partitions proved at once")
     args = parser.parse_args()
 

@@ -1,14 +1,5 @@
 #!/usr/bin/env python3
-"""Show that every hold assertion fails once its enable is removed.
-
-Each row of holds.tsv is a deliberate test bug: it takes the job or step
-enable out of the one line that holds a datapath, in a copy of the tree, and
-runs one top-level case whose job does not use that path, or the unit's
-testbench. A case named vlt:NAME runs under Verilator from its random start
-state rather than in the simulator from unknown state. A row passes only when the test passes on this tree, fails on the
-copy, and the copy's log carries the row's assertion message. A copy that does not build, a run past
-the time limit or a failure with another message fails the row.
-"""
+"""Show that every hold assertion fails once its enable is removed."""
 
 import argparse
 import csv
@@ -23,6 +14,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run import apply, build_error, generate_cases, make_copy, shared_cases, tracked_files  # noqa: E402
 
 
+# A case named vlt:NAME runs under Verilator from its random start state
+# rather than in the simulator from X
 VERILATOR = "vlt:"
 
 
@@ -78,11 +71,16 @@ def run_row(row, files, work: Path, limit: int):
 
 
 def main() -> int:
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default="dv/mutants/holds.tsv")
+    parser = argparse.ArgumentParser(
+        description=__doc__,
+        epilog="Each row takes the job or step enable out of the line that holds a datapath "
+               "and runs a case whose job does not use that path, or the unit's testbench. "
+               "The row passes when the test passes on this tree and fails on the copy "
+               "with the row's assertion message.")
+    parser.add_argument("--table", default="dv/mutants/holds.tsv", help="hold-fault table")
     parser.add_argument("--ids", default="", help="only these rows, comma separated")
-    parser.add_argument("--work", default="build/holds")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--work", default="build/holds", help="folder of the copies")
+    parser.add_argument("--jobs", type=int, default=2, help="rows run at once")
     parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per run")
     args = parser.parse_args()
 

@@ -1,5 +1,4 @@
-# Planted-fault runs. Every row of mutants.tsv is a deliberate test bug,
-# applied to a copy of the tree and run against the test named in its row.
+# Planted-fault runs
 
 MUTANT_JOBS ?= 2
 MUTANT_LIMIT ?= 1200

@@ -1,17 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each planted fault to a copy of the tree and run its catching test.
-
-Every row of the table is a deliberate test bug. A row is killed when its
-test fails on the mutated copy; a copy that does not build, or a run that
-hits the wall-clock limit, counts as neither kill nor survival and fails
-this script, as does a survivor that is not waived in the table.
-
-A row's top-level cases run one at a time and stop at the first failure.
-order.tsv names, for each row, the cases that killed it when every case was
-run (--measure writes it); they run first, and the rest follow in the
-order of the row's test. A planted fault changes only RTL, so the cases are
-generated once in this tree and every copy runs them from there.
-"""
+"""Apply each planted fault to a copy of the tree and run its catching test."""
 
 import argparse
 import csv
@@ -105,6 +93,8 @@ def trim_log(path: Path, keep_head: int = 1 << 21, keep_tail: int = 1 << 16):
     return head.decode(errors="replace"), tail.decode(errors="replace")
 
 
+# A planted fault changes only RTL, so the cases are generated once in this
+# tree and every copy runs them from here
 CASES = Path("build/top-cases").resolve()
 
 
@@ -191,6 +181,7 @@ def row_cases():
 
 
 def read_order():
+    """Cases that killed each row when every case ran; the row runs them first."""
     first = {}
     if ORDER.exists():
         for line in ORDER.read_text().splitlines():
@@ -202,12 +193,16 @@ def read_order():
 
 
 def main() -> int:
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser = argparse.ArgumentParser(
+        description=__doc__,
+        epilog="A row passes when its test fails on the copy, or when it survives with a "
+               "proof or a waiver in the table. A copy that does not build or a run past "
+               "the limit fails the row.")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv", help="planted-fault table")
     parser.add_argument("--units", default="", help="only rows of these units, comma separated")
     parser.add_argument("--ids", default="", help="only these rows, comma separated")
-    parser.add_argument("--work", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--work", default="build/mutants", help="folder of the copies and logs")
+    parser.add_argument("--jobs", type=int, default=2, help="rows run at once")
     parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per run")
     parser.add_argument("--measure", action="store_true",
                         help="run every case of each row and write the killers to order.tsv")
@@ -250,7 +245,8 @@ def main() -> int:
         return 0
 
     # Rows whose test is a set of top-level cases go first, so the short unit
-    # rows fill in at the end
+    # rows fill in at the end. Their cases run one at a time up to the first
+    # failure, the row's known killers first.
     first = read_order()
     rows.sort(key=lambda row: not row["test"].startswith("mtest-"))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Check the list of top-level cases that CI runs in the simulator from X.
-
-Every listed case must exist and carry a reason. Every reset, abort,
-watchdog, error and requests-meet case must be listed, and the listed cases
-together must run every estimator, every clutter mode and both interference
-modes. With --names the listed case names are printed one a line, for make.
-"""
+"""Check the list of top-level cases that CI runs in the simulator from X."""
 
 import argparse
 import json
@@ -61,10 +55,15 @@ def job_modes(case_file: Path):
 
 
 def main() -> int:
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--list", required=True, type=Path)
+    parser = argparse.ArgumentParser(
+        description=__doc__,
+        epilog="Every listed case must exist and carry a reason. Every reset, abort, watchdog, "
+               "error and requests-meet case must be listed, and the listed cases together "
+               "must run every estimator, every clutter mode and both interference modes.")
+    parser.add_argument("--list", required=True, type=Path, help="case<TAB>reason table")
     parser.add_argument("--cases", required=True, type=Path, help="folder of case files")
-    parser.add_argument("--names", action="store_true", help="print the listed names")
+    parser.add_argument("--names", action="store_true",
+                        help="print the listed names one a line, for make")
     args = parser.parse_args()
 
     try:

@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Summarize test results: one line per test and a closing count.
-
-With --targets the results are RESULTS/NAME.status files written by make, with
---runs they are simulation folders OUT/NAME holding result and sim.log. A
-failing test listed in the known-issues file is reported as a known issue and
-not counted as a failure. A listed test that passes is counted as a pass and
-reported so that its row can be removed.
-"""
+"""Summarize test results: one line per test and a closing count."""
 
 import argparse
 import re
@@ -88,12 +81,15 @@ def run_result(out: Path, name: str):
 
 
 def main() -> int:
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description=__doc__)
     mode = parser.add_mutually_exclusive_group(required=True)
-    mode.add_argument("--targets", type=Path, metavar="RESULTS", help="folder of NAME.status files")
-    mode.add_argument("--runs", type=Path, metavar="OUT", help="folder of simulation folders")
-    parser.add_argument("--known-issues", type=Path, default=KNOWN_ISSUES)
-    parser.add_argument("names", nargs="*")
+    mode.add_argument("--targets", type=Path, metavar="RESULTS",
+                      help="folder of NAME.status files written by make")
+    mode.add_argument("--runs", type=Path, metavar="OUT",
+                      help="folder of simulation folders OUT/NAME, each with result and sim.log")
+    parser.add_argument("--known-issues", type=Path, default=KNOWN_ISSUES,
+                        help="tests whose failure is reported but not counted")
+    parser.add_argument("names", nargs="*", help="tests to report")
     args = parser.parse_args()
 
     try:
@@ -110,6 +106,8 @@ def main() -> int:
             ok, detail, log_file = target_result(args.targets, name)
         else:
             ok, detail, log_file = run_result(args.runs, name)
+        # A known issue that passes is counted as a pass and flagged, so that
+        # its row can be removed
         reason = issues.get(name)
         if ok:
             passed += 1

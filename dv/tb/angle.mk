@@ -1,8 +1,4 @@
-# Angle block top-level cases. make test runs every angle case and the CI
-# random seeds under Verilator from a random start state with coverage on,
-# from one build of tb_anm_angle, in the simulator from X only the cases
-# listed in dv/tests/angle_sim_ci.tsv, and the chained cases. The cases under
-# release/ (the full throughput) and the long random list run outside CI.
+# Top-level cases of anm_angle
 
 ANGLE_CASE_DIR := dv/tests/cases/angle
 ANGLE_RELEASE_DIR := $(ANGLE_CASE_DIR)/release
@@ -87,7 +83,8 @@ $(ANGLE_VLT_RUNS)/%/result: $(ANGLE_VLT_BIN) $(ANGLE_CASES)/%/generated
 ANGLE_LONG_CASES := throughput_ci count_4096 grid_128x8 meet_queued_banks
 angle_case_order = $(filter $(ANGLE_LONG_CASES),$(1)) $(filter-out $(ANGLE_LONG_CASES),$(1))
 
-# The simulator, from X
+# The simulator, from X. make test runs the cases of angle_sim_ci.tsv here
+# and every case and CI seed under Verilator.
 
 angle-top-%: $(ANGLE_CASES)/%/generated
 	$(call angle_case,$*,$(ANGLE_OUT)/$*,$(call sim_run,$(ANGLE_TB_F),tb_anm_angle,$(ANGLE_SEED),+case=$(ANGLE_CASES)/$*/case))

@@ -1,9 +1,4 @@
-// AXI4 memory model for the top-level testbench
-//
-// The model serves reads and writes from a sparse image with a set latency,
-// random stalls on every channel, optional interleaving of read bursts with
-// different IDs and error responses by address window. It checks the rules
-// that the block must keep on the port and counts every violation.
+// AXI4 memory model and port checker for the top-level testbench
 
 `include "anm_defs.vh"
 
@@ -117,7 +112,7 @@ module anm_axi_mem
   int aw_stall = 0;
   int ar_stall = 0;
   int b_stall = 0;
-  bit reorder = 1'b0;
+  bit reorder = 1'b0;  // interleave read bursts of different IDs
 
   // Transaction state
   read_burst_t reads[$];

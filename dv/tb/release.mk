@@ -1,5 +1,4 @@
-# Long top-level cases kept out of CI (dv/tests/cases/release). Each run records
-# its generation and simulation time next to its result.
+# Long top-level cases, kept out of CI
 
 RELEASE_CASE_DIR := dv/tests/cases/release
 RELEASE_OUT := $(BUILD_DIR)/release

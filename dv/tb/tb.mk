@@ -1,8 +1,4 @@
-# Top-level cases: every case JSON gets its own target, so make -j runs them
-# side by side. make test runs every case under Verilator from a random start
-# state with coverage on (verilator.mk), and in the simulator from unknown (X)
-# state only the cases listed in dv/tests/sim_ci.tsv. make test-full runs
-# every case in both.
+# Top-level cases of anm_cfar
 
 TOP_CASE_DIR := dv/tests/cases
 TOP_OUT := $(BUILD_DIR)/top
@@ -27,11 +23,13 @@ FULL_TOP_TESTS := test-top-all
 sim-list-check:
 	@$(PYTHON) dv/scripts/sim_list.py --list $(SIM_CI_LIST) --cases $(TOP_CASE_DIR)
 
-# Lists are expanded once every fragment has been read, so fragments may add
-# case names after this one
+# make test runs the listed cases from X here and every case under Verilator
+# (verilator.mk). Lists are expanded once every fragment has been read, so
+# fragments may add case names after this one.
 test-top: sim-list-check $$(addprefix top-,$$(SIM_CI_NAMES))
 	@$(PYTHON) dv/scripts/summarize.py --runs $(TOP_OUT) $(SIM_CI_NAMES)
 
+# Every case from X, for make test-full
 test-top-all: $$(addprefix top-,$$(TOP_CASE_NAMES))
 	@$(PYTHON) dv/scripts/summarize.py --runs $(TOP_OUT) $(TOP_CASE_NAMES)
 

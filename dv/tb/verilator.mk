@@ -1,8 +1,4 @@
-# Verilator builds with assertions, line and branch coverage and the cover
-# points: one build of the top-level testbench runs every case from a random
-# start state, and each unit testbench gets a build of its own (make
-# test-full). The runs are file targets, so make coverage reuses what make
-# test has run.
+# Verilator builds and runs with assertions and coverage
 
 # Functions are split at 500 statements because the compiler's time grows
 # faster than the size of a function: the os unit then built in 255 s of CPU
@@ -64,8 +60,8 @@ vlt_case_order = $(filter $(VLT_LONG_CASES),$(1)) $(filter-out $(VLT_LONG_CASES)
 test-top-random: $$(addprefix $(VLT_TOP_RUNS)/,$$(addsuffix /result,$$(call vlt_case_order,$$(TOP_CASE_NAMES))))
 	@$(PYTHON) dv/scripts/summarize.py --runs $(VLT_TOP_RUNS) $(TOP_CASE_NAMES)
 
-# Units: each unit.mk adds its name to VLT_UNITS, with its file list at
-# dv/units/NAME/NAME.f and its testbench module tb_anm_NAME
+# Units, for make test-full. Each unit.mk adds its name to VLT_UNITS, with its
+# file list at dv/units/NAME/NAME.f and its testbench module tb_anm_NAME.
 
 VLT_UNIT_DIR := $(BUILD_DIR)/units-verilator
 VLT_UNIT_RUNS := $(VLT_UNIT_DIR)/runs
@@ -89,7 +85,8 @@ test-%-verilator: $(VLT_UNIT_RUNS)/%/result
 # Pattern-rule files would otherwise be removed as intermediate
 .PRECIOUS: $(VLT_UNIT_DIR)/%/Vtb $(VLT_UNIT_RUNS)/%/result $(VLT_TOP_RUNS)/%/result
 
-# The runs behind the coverage figures. The top-level cases alone reach every
-# line, branch and cover point of the RTL, so the unit builds are left to make
-# test-full.
+# The runs behind the coverage figures. They are file targets, so make
+# coverage reuses what make test has run. The top-level cases alone reach
+# every line, branch and cover point of the RTL, so the unit builds are left
+# to make test-full.
 COVERAGE_RUNS = $(addprefix $(VLT_TOP_RUNS)/,$(TOP_CASE_NAMES))

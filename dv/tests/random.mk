@@ -1,8 +1,4 @@
-# Constrained-random top-level cases. gen_random.py draws a whole case from a
-# seed into a JSON under the build folder, and the case then runs like a
-# hand-written one: the CI seeds join the case list of make test, so each runs
-# in the simulator from X and under Verilator from a random start state with
-# coverage on. The long list runs with make random-long, outside CI.
+# Constrained-random top-level cases
 
 RANDOM_SEED_DIR := dv/tests/cases/random
 RANDOM_JSON := $(BUILD_DIR)/random-json
@@ -10,6 +6,7 @@ random_seeds = $(shell sed -e 's/#.*//' $(RANDOM_SEED_DIR)/$(1).seeds)
 RANDOM_CI := $(addprefix rnd_ci_,$(call random_seeds,ci))
 RANDOM_LONG := $(addprefix rnd_long_,$(call random_seeds,long))
 
+# The CI seeds run like hand-written cases in make test
 TOP_CASE_NAMES += $(RANDOM_CI)
 
 .PHONY: test-random random-long

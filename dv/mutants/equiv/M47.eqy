@@ -1,7 +1,7 @@
-# When K equals N the step is N either way, so kp_step_reg loads the same
-# value. The controller has no instances, so the whole module is compared and
-# nothing is left unmatched.
+# Equivalent because the step is N either way when K equals N
 
+# The controller has no instances, so the whole module is compared and
+# nothing is left unmatched
 [gold]
 read_verilog -sv -IROOT/rtl GOLD
 prep -top anm_ctl

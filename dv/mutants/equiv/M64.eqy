@@ -1,16 +1,13 @@
-# The blank delay line's tap is not read, and neither a tap age of 0 nor one
-# of all ones names an entry of its 35 cells, so the tap output is zero either
-# way. Only anm_winsum.v differs between the two sides, so the look engines
-# and arm trees are read as black boxes on both. The design is flattened, so
-# the tied ports of the delay line and of the raw delay RAM are constants
-# inside them. The tap age is left unmatched, because the fault changes it,
-# and the tap output is kept, so its logic is compared with the tie-off folded
-# in although nothing reads it.
+# Equivalent because the unread blank tap is zero for tap age 0 or all ones
 
 [gold]
+# Only anm_winsum.v differs, so the look engines and arm trees are black boxes
 read_verilog -sv -IROOT/rtl -lib ROOT/rtl/anm_winsum_arm.v ROOT/rtl/anm_winsum_look.v
 read_verilog -sv -IROOT/rtl ROOT/rtl/anm_winsum_delay.v ROOT/rtl/anm_ram_1r1w.v GOLD
 prep -top anm_winsum
+# Flattened, so the tied ports of the delay line and of the raw delay RAM
+# are constants inside them. The tap output is kept, so its logic is
+# compared with the tie-off folded in although nothing reads it.
 flatten
 setattr -set keep 1 w:u_blank_front.tap_next
 
@@ -21,6 +18,8 @@ prep -top anm_winsum
 flatten
 setattr -set keep 1 w:u_blank_front.tap_next
 
+# Neither tap age names one of the 35 cells. The fault changes the tap age
+# itself, so it is left unmatched.
 [match anm_winsum]
 gold-nomatch u_blank_front.tap_age
 gate-nomatch u_blank_front.tap_age

@@ -1,15 +1,11 @@
-# Read client 2 of the read master is unused in the angle top, so its command
-# valid is tied low, the split never accepts a command and its registers never
-# load the tied command length. Only anm_angle.v differs between the two
-# sides, so the units around the read master are read as black boxes on both.
-# The design is flattened, so the tied ports are constants inside the split,
-# and the split's command path up to its registers is left unmatched, so each
-# register's next state is compared with the tie-off folded in.
+# Equivalent because read client 2 is unused and never loads its tied length
 
 [gold]
+# Only anm_angle.v differs, so the units around the read master are black boxes
 read_verilog -sv -IROOT/rtl -lib ROOT/rtl/anm_apb_front.v ROOT/rtl/anm_angle_regs.v ROOT/rtl/anm_angle_ctl.v ROOT/rtl/anm_angle_cal.v ROOT/rtl/anm_angle_fft.v ROOT/rtl/anm_angle_peak.v ROOT/rtl/anm_axi_wr.v ROOT/rtl/anm_axi_rd_buf.v
 read_verilog -sv -IROOT/rtl ROOT/rtl/anm_fifo.v ROOT/rtl/anm_axi_split.v ROOT/rtl/anm_axi_rd.v GOLD
 prep -top anm_angle
+# Flattened, so the tied ports are constants inside the split
 flatten
 
 [gate]
@@ -18,6 +14,9 @@ read_verilog -sv -IROOT/rtl ROOT/rtl/anm_fifo.v ROOT/rtl/anm_axi_split.v ROOT/rt
 prep -top anm_angle
 flatten
 
+# Client 2's command valid is tied low, so the split never accepts a
+# command. Its command path up to its registers is left unmatched, so
+# each register's next state is compared with the tie-off folded in.
 [match anm_angle]
 gold-nomatch u_axi_rd.rd2_cmd_valid
 gate-nomatch u_axi_rd.rd2_cmd_valid
