@@ -761,7 +761,7 @@ are the same as without the holds.
    * - os
      - Per-look stage-1 lead registers, blank history, stage-3 and stage-4
        registers, window step and the select's ``in_valid``
-     - ``look_rank_reg`` (``rank_reg`` for the shared step valid)
+     - ``look_rank_reg`` (bit 0 for the shared step valid)
      - Steps of OS, CMLD, OS2D and CMLD2D jobs, looks below L
    * - os
      - Per-look Doppler column and arm-mask registers, select lanes 1 to 16

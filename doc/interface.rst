@@ -1079,7 +1079,7 @@ look. Its score is the sum of e_l(m) over the taking-part looks, exact in
 
 The hypotheses are compared in the order m = 0, 1, -1, 2, -2, ..., M, -M and
 the first accepted one with the smallest score is chosen, so ties go to the
-smaller |m| and then to m >= 0. With NACC the number of accepted hypotheses,
+smaller ``|m|`` and then to m >= 0. With NACC the number of accepted hypotheses,
 the entry's state is
 
 =============  ==  ==========================================================

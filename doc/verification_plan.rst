@@ -85,6 +85,8 @@ Target                 What it runs
 ``make mutants-ci``    Planted faults of ``dv/mutants/mutants.tsv``
 ``make hold-faults``   Hold faults of ``dv/mutants/holds.tsv``, a release run
                        outside CI
+Release targets        The sign-off page (``doc/signoff.rst``) lists every
+                       target and where each case runs
 =====================  =====================================================
 
 A test that fails for a known, written-down reason is listed in
@@ -787,7 +789,7 @@ Compensation (finding 33)      comp_moving, comp_off_moving, chain_moving, the
 Calibration and grid           chan_disabled (all-zero grid), chan_summed (every
                                channel on one position), coef_full_range
                                (saturation)
-Peaks and offsets (finding 34) peaks2_128x1, peaks2_16x2, adjacent_targets,
+Peaks, offsets (finding 34)    peaks2_128x1, peaks2_16x2, adjacent_targets,
                                edge_wrap (wrapping neighbours and offsets), the
                                peak unit testbench (ties, plateaus, THR 0 and
                                65,535, P near 2^49)
@@ -1148,8 +1150,8 @@ a whole, because a failure on a copy would then say nothing. A row passes only
 when its test fails on the copy and the log carries the message of the row's
 assertion. A copy that does not build, a line that is no longer found, a run
 past the time limit (``MUTANT_LIMIT``, 1,200 s of wall-clock time) or a
-failure with any other message fails the row. The README gives the result of
-the last run.
+failure with any other message fails the row. The README's measured results
+give the result of the last run, and ``doc/signoff.rst`` its time.
 
 =====  ======  ==============================================  ===================
 Row    Unit    Enable removed                                  Test
@@ -1174,7 +1176,7 @@ H16    dres    Look enable of the r x rho products             test-dres
 H17    dres    Look enable of the predictions                  test-dres
 H18    gather  Stagger condition of the matched-cell fields    ca_one_look
 H19    os      Ranked condition of the shared stages           ca_one_look
-               (``rank_reg``)
+               (``look_rank_reg[0]``)
 H20    os      Ranked condition of each look's range path      ca_one_look
                (``look_rank_reg``)
 H21    os      2D condition of each look's Doppler path        iso_estimator_walk

@@ -1,0 +1,240 @@
+==============
+Known issues
+==============
+
+Every feature of both specifications is built and runs at the top level, and
+no known issue corrupts data or hangs either block. One target is missed, CI
+on two cores runs past its aim, and the other issues are limits of the proofs,
+the layout and the tests, each with the reason it stands and what covers the
+gap.
+
+A test that fails for one of these reasons is also listed in
+``dv/tests/known_issues.tsv``, which the summary scripts read so that they
+report it as a known issue rather than a failure. That file holds one test,
+``targets-stagger``, for the fold resolution figure in the first row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Issue
+     - Reason
+   * - The stagger fold resolution of ``make targets`` (two looks, rho = 17/16,
+       D = 256, M = 7, tau = 1.25 bins, 20 dB) is 98.89% of 10,010 targets
+       against the 99% target (``targets-stagger``)
+     - No target is resolved at a wrong fold. 108 are AMBIGUOUS and 3
+       unresolved. A look-1 false alarm at the design rate of 1e-4 that lands
+       within tau of a wrong fold's prediction is a second accepted hypothesis,
+       and the rule of review finding 27 then reports the record as ambiguous.
+       The measured false-alarm rate predicts 1.02% of such records, and 1.08%
+       were seen
+   * - CI takes 66 minutes pinned to two cores (``.ci/run`` from a clean clone
+       with an empty HOME, while other cores of the machine were busy), above
+       the aim of half an hour
+     - The test step is 68% of the CPU time. Most of it goes to the 197
+       top-level Verilator runs of the CFAR block, its 74 simulator runs from
+       unknown state and the Verilator build of its testbench, and ``anm_os``
+       takes about 45% of a run's time. The angle block adds about 950 s of CPU
+       time in all (its cases, chained cases, unit testbenches, two proofs and
+       16 planted-fault rows). The long runs stay in release targets (the full
+       throughput, the long random regressions, every case in the simulator and
+       the accuracy sweep over 10,000 targets), each with a shorter form in CI
+       that still measures its figure
+   * - Layout is unit by unit, with no layout of the whole top, and ``anm_os``
+       is laid out at ``MAX_TR=4`` in ``make pnr``
+     - The top is about 959,000 cells after synthesis. The wires between units
+       are covered only by the port budgets of the SDC (20% of the cycle on
+       each side). ``anm_os`` was laid out at full size with the release 2.0.2
+       RTL
+   * - The angle block is laid out unit by unit, and its whole top (199,795
+       cells after synthesis) is not laid out
+     - The wires between its units are covered only by the port budgets of the
+       SDC, as for the CFAR block
+   * - Hold at the fast corner after routing is below the repair margin in
+       eleven units of the CFAR block and three of the angle block (lowest
+       ``anm_dres`` +3.5 ps, ``anm_rowbuf`` +4.4 ps and ``anm_angle_fft`` +5.3
+       ps) and in the full-size ``anm_os`` (+8.1 ps), and at the slow corner in
+       ``anm_intf`` (+9.0 ps)
+     - None is negative. Detailed routing moves the repaired paths after the
+       repair. ``anm_dres`` repairs to 20 ps, because at 10 ps it kept
+       -2.5 ps. The layout tables of ``doc/signoff.rst`` give every slack
+   * - ``anm_gather`` routes clean only with its register files placed in
+       columns (``syn/macro_columns.tcl``) at 31% utilization and a placement
+       density of 0.45
+     - The layout of that unit is sensitive to where its four register files
+       land. Without the columns it leaves spacing faults at a register file
+       edge (77 at these settings, 1 at a density of 0.40). The settings are
+       made for it alone in ``syn/config.mk``
+   * - The 2D estimators make ``anm_os`` 2.6 times larger (393,203 cells at
+       full size in unit synthesis against 152,144, and 394,335 with the holds)
+       and the whole design 43% larger (777,560 cells against 543,914 in
+       ``make synth``)
+     - The 17-lane pick of range ranks k'-16 to k' from 73 window slots is the
+       largest part, about 25,000 cells a look
+   * - A few paths still switch in jobs that do not read them
+     - ``doc/architecture.rst`` (Holding unused datapaths) lists them with
+       their reasons
+   * - The read-master proof is unbounded at 4 and at 8 outstanding bursts, not
+       at the shipped 16, and the proof at 8 (``make formal-axi_rd-wide``)
+       takes 537 s of its 900 s limit
+     - At 16 the induction step does not finish within 45 minutes. The cover
+       reaches 16 outstanding with all three clients delivering, and the bound
+       checker runs at 16 in every simulation
+   * - The split select is proved at four Doppler words with the arm rotation
+       left out. Its 17 positions at full size are checked in simulation only
+     - The os unit testbench compares every cell against a sorted union, the os
+       checker bounds Z and the CMLD2D sum on every cell of every run, and
+       every split position is a cover point
+   * - The DONE bound of the sequencer is proved against fixed response times
+       (C = 2, A = 4, E = 4 and a drain of 4 cycles)
+     - Other response times, clutter traffic included, are checked against the
+       same formula by the sequencer's checker in simulation only
+   * - The row-buffer proof tracks slot ownership, not the data in the slots
+     - Data through the row buffer is checked by the top-level cases
+   * - The clutter checker proves that ``cm_room`` never rises early, not that
+       it rises as soon as it could
+     - A late ``cm_room`` only slows the scan, and the Detect throughput case
+       measures the rate
+   * - The blanking proofs cover the running sums of one winsum look engine and
+       the os sorted window. The per-look blank counts, n and k' of ``anm_os``,
+       the CUT column's set and the masked fused powers of ``anm_winsum`` are
+       checked by assertions and tests only
+     - The bound checkers of both units assert those paths in every run, and
+       the winsum and os unit testbenches compare every bundle with their own
+       sums and sorts over random blank flags
+   * - The DONE bound of a blanking job is proved with the column tests assumed
+       to end within T_test = LR + 26 cycles of the last map row ack of pass 1
+     - The interference unit ends its tests within R + 26 cycles of the last
+       word of pass 1, which comes before that ack, and the sequencer's bound
+       checker asserts the assumption in every simulation
+   * - The resolve-table proof covers the list and match tables of ``anm_dres``
+       (insert order, cap, slot counts, TOVF). The candidate fetch, the fold
+       arithmetic and the hypothesis choice are checked by the dres unit
+       testbench (expected values from the specification's formulas), its
+       checkers and the top-level cases only. The sequencer proof takes the
+       fold check as ending 16 cycles after job_clear and the resolve unit's
+       idle as a free input
+     - The dres checker asserts the record order, the 16-cycle fold check and
+       the resolve-pass bound in every simulation
+   * - The resolve pass can take exactly its bound, N0 (2M + 32) + 32 cycles,
+       with no cycle to spare when M = 0 and an entry has 24 candidates after a
+       spell without room
+     - The checker asserts the bound in every run. A third waiting entry in
+       dres would add margin
+   * - The sequencer proof of the angle block (``formal-angle_ctl``) takes the
+       units and the AXI peer at fixed response times (R = W = 2, T_look =
+       T_rec = 3) and jobs of up to three records
+     - Other latencies, grid sizes and record counts are checked against the
+       same T_done formula by the sequencer's checker in every angle case, and
+       ``bound_128x8`` and ``count_1`` meet it at 128 x 8
+   * - Four looks at R = 512 with the largest window run only in the release
+       case ``dir_wide_os2d_full`` (``make release-dir_wide_os2d_full``), not
+       in CI
+     - That case takes about 2.3 million cycles. In CI ``dir_wide_os2d`` runs
+       OS2D on one look at R = 512 and CMLD2D on four pooled looks at R = 73,
+       and ``est2d_looks_fusion`` runs every look count under both fusions at
+       small windows
+   * - In ``est2d_thesis`` the OS and CMLD jobs keep N = 16 with Tr = 8, while
+       the 2D jobs have Tr = 4 and Td = 4
+     - OS and CMLD refuse K = 12 with Tr = 4, because their K is limited to
+       2*Tr
+   * - In the random regression the read latency is fixed within a job and
+       changes only between steps, and the CI jobs write about 1.7 records
+       each. Clutter Detect jobs in the CI seeds give few records
+     - The memory model sets latency per case. The long regression writes more
+       records a job, every clutter word of every job is compared, and the
+       directed ``cm_*`` cases check Detect decisions
+   * - Random stagger jobs at small Doppler sizes often draw M = 0, because
+       most ratios alias there
+     - The directed ``st_*`` cases run M = 1 to 7 with D from 32 to 256
+   * - ``bl_raise_3db``, the Cross cases and the counts pinned in
+       ``bl_fuse_false_alarms`` hold for their seeds. At Ti = 1.5 noise alone
+       can flag a column or leave a raised one unflagged
+     - Every case compares the flags, mask and records with the model. The
+       flags are also checked against the raised columns where the case says
+       so, and generation fails if they differ
+   * - The "between the passes" placement of an abort, a watchdog expiry or an
+       error is judged from the ports (after the last map write of pass 1 was
+       issued and before the first read-back), not while the column tests are
+       known to run
+     - The blanking cover points count where each stop lands from the block's
+       own signals, the end of the tests and the first read-back command
+       (``c_abort_between``, ``c_timeout_between``, ``c_error_between``), and
+       all are hit
+   * - The cases of review finding 23 (sums left from an earlier job, an abort
+       or reset) see a stale sum only where it pushes a column over its
+       threshold
+     - The job before each of them has most or all columns raised. The intf
+       unit testbench also starts from random RAM contents and checks every sum
+   * - The holds of ``anm_dres`` are exercised by its unit testbench only
+     - The top-level stagger cases write RHO = 0 for the looks a job does not
+       use, so a product of such a look stays zero with or without its hold
+   * - Hold row H08 (decide's os fields) fails its copy only under Verilator
+       from a random start state
+     - Decide's os fields sit behind the os unit's own hold, so in a job that
+       does not rank their input does not move. The copy then shows a change
+       only where the register and the os bundle start apart
+   * - The hold assertions of ``anm_intf``, ``anm_dres`` and ``anm_gather``
+       take the job's mode, look count or stagger flag from the unit's own
+       registers, not from the job word, and the Z assertion of ``anm_intf``
+       restates its RTL line
+     - A wrong setting there would go unseen by these assertions, though not by
+       the cases, which compare every record, map word and mask with the model
+   * - The check of ``anm_cmap`` on the looks beyond L and that of ``anm_intf``
+       on the column sums outside blanking jobs have no hold row, and the check
+       of ``anm_decide`` on the looks at or above L sees the zeros that winsum
+       gives those looks rather than an enable of its own
+     - Looks beyond L reach cmap as zeros and its cell registers clear at
+       ``job_clear``. Intf starts a read-modify-write only from its queue,
+       which a job without blanking never fills. Neither has an enable that a
+       copy could remove
+   * - The case generator treats a clutter map buffer as known in full once a
+       job that ends DONE has written it, and takes an interrupted job as
+       having written all of its output map
+     - A later job that reads a partly written map would be compared against
+       wrong expected words and fail. The error, abort and reset cases give
+       each interrupted job a map of its own, so none reads such a map
+   * - The case step that reads a result does not clear ``IRQ_STATUS``, so a
+       later wait for the interrupt in the same case returns at once if a
+       JOB_END is still set
+     - A check that then runs early fails rather than passes. The clutter
+       error, abort and reset cases clear ``IRQ_STATUS`` after each DONE job
+   * - ``err_meet_watchdog_end`` places 17 watchdog budgets around the length
+       of its job as this design runs it
+     - If the job length moved by more than 8 cycles the exact-cycle cover
+       point would be missed and ``make coverage`` would fail, so the drift
+       cannot pass unseen
+   * - In the write master's unit testbench the sources drop their valid when
+       unwinding begins, and gather requests are 24 or 1 beats
+     - A source that keeps valid up during an unwind is checked by the
+       top-level error cases only
+   * - The gate-level run is zero-delay and samples the outputs once a cycle
+     - Timing is left to the layout's static analysis
+   * - The CFAR model's parabolic offset rounds a double with round-half-even,
+       while the RTL rounds (q + 1) >> 1 on an exact quotient, so the two could
+       differ by 1 LSB at an exact half
+     - Found by reading, not by a failing case. The offsets are compared within
+       8 LSB of the double model on every record, and the angle model follows
+       the RTL's integer rule exactly
+   * - The accuracy figures of the angle block (``targets-angle``) hold for a
+       per-look peak magnitude of 2^14 or more, and the targets draw peaks from
+       2^16 to 2^22
+     - Below that the rounding of the transform alone moves the dB field by
+       more than 2 LSB (3.3 LSB at 2^13 to 2^14, 19 LSB below 2^12) and the
+       offsets by up to 90 LSB below 2^12, against 1.2 and 5 LSB at 2^14 to
+       2^15
+   * - The angle block's write master is reported, not held to the coverage
+       target, in ``make coverage-angle`` (74.6% of lines, 65.4% of branches)
+     - The angle block writes one-beat records through the gather source only,
+       so the map packer, the clutter and mask sources and multi-beat bursts
+       never run there. The CFAR block's runs hold the same files to the target
+   * - A RESUME write in the cycle that a halting angle job ends is not tested
+     - The halt is then set (the end wins, as in the CFAR block), as the
+       specification states. The register file's unit testbench checks RESUME
+       only apart from a job end
+   * - The angle block's top declares its APB, AXI and interrupt ports in a
+       port list of its own, which repeats the CFAR top's
+     - Verilog-2005 has no interfaces, and each top is read on its own by its
+       file list. The register files behind the two APB slaves share one front
+       end, ``anm_apb_front``
+

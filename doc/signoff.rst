@@ -1,0 +1,529 @@
+==========
+Sign-off
+==========
+
+A release passes ``make pnr``, which runs outside CI. It takes every unit of
+both blocks on its own through synthesis, layout under the stock
+OpenROAD-flow-scripts and equivalence, then synthesizes both whole blocks at
+full size and runs one top-level case on each netlist. Every unit is read from
+one configuration, ``syn/config.mk``, and one set of constraints,
+``syn/anm_cfar.sdc``, at a clock of 3,125 ps (320 MHz). Each port gets a fifth
+of the cycle for the register on the far side at the slow corner and a small
+hold margin at the fast corner. A unit passes when every net is routed, the
+router reports no DRC violation, setup and hold slack are positive at the slow
+(WC) and fast (BC) corners, and its routed netlist is proved equal to its RTL.
+
+We lay out unit by unit because both tops are far above 40,000 cells after
+synthesis (959,038 cells for ``anm_cfar`` and 199,795 for ``anm_angle``). The
+wires between units are then covered only by the port budgets of the SDC, and
+no layout of either whole top has been run. ``anm_os`` is laid out at
+``MAX_TR=4`` in ``make pnr``, and at full size on its own with ``make pnr-unit
+UNIT=anm_os PNR_PARAMS_anm_os=``. After the layouts, ``make synth`` and ``make
+synth-angle`` time the full-size netlists at the slow corner, and ``make gate``
+and ``make gate-angle`` run one case on each netlist from unknown state, which
+must leave reset with every control output known. ``make pnr-angle`` runs the
+angle block's part alone, and ``make pnr-unit UNIT=...`` one unit.
+
+
+Layout by unit
+==============
+
+Slacks are in picoseconds, areas in square microns with the RAM macros, and
+cells are the routed cells without fill and tap cells. Every unit has 0 DRC
+violations and 0 unrouted nets, and its routed netlist is proved equal to its
+RTL. All 19 units were laid out for release 2.0.2 in one ``make pnr`` run on
+its final tree. The units that the holds of that release did not change gave
+the same figures as in release 2.0.1.
+
+==============  ============  =======  ==========  ======  ========  =======  ========  =======
+Unit            Size          Cells    RAM macros  Area    WC setup  WC hold  BC setup  BC hold
+==============  ============  =======  ==========  ======  ========  =======  ========  =======
+``anm_os``      ``MAX_TR=4``  210,655  0           29,488  +613.6    +25.1    +1936.3   +7.3
+``anm_winsum``  full          172,489  0           23,966  +698.2    +10.4    +1716.7   +8.1
+``anm_decide``  full          131,096  1           22,542  +417.6    +21.6    +1435.1   +7.7
+``anm_dres``    full          80,600   18          72,458  +1046.4   +20.1    +1667.5   +3.5
+``anm_peak``    full          51,162   0           7,265   +975.2    +31.1    +1773.5   +8.2
+``anm_cmap``    full          50,277   32          14,488  +489.7    +16.4    +1688.6   +5.8
+``anm_rowbuf``  full          48,877   24          73,564  +1421.4   +10.5    +1673.2   +4.4
+``anm_regs``    full          40,614   2           12,636  +752.1    +35.2    +1294.9   +13.7
+``anm_intf``    full          36,471   2           10,836  +566.8    +9.0     +1192.2   +7.3
+``anm_axi_wr``  full          30,092   13          7,234   +1421.0   +14.6    +1709.9   +7.9
+``anm_axi_rd``  full          23,397   4           11,959  +1387.3   +23.0    +1661.6   +6.3
+``anm_gather``  full          11,923   4           2,868   +731.4    +24.9    +1637.3   +9.8
+``anm_integ``   full          10,448   0           1,363   +688.1    +32.0    +1703.9   +10.1
+``anm_ctl``     full          4,911    0           603     +267.8    +28.5    +1359.0   +11.0
+==============  ============  =======  ==========  ======  ========  =======  ========  =======
+
+The angle block is laid out the same way (``make pnr-angle``), from its own
+file list and the same configuration and SDC.
+
+==================  ====  ======  ==========  ======  ========  =======  ========  =======
+Unit                Size  Cells   RAM macros  Area    WC setup  WC hold  BC setup  BC hold
+==================  ====  ======  ==========  ======  ========  =======  ========  =======
+``anm_angle_fft``   full  79,341  16          16,320  +1153.6   +27.0    +1582.8   +5.3
+``anm_angle_peak``  full  54,140  8           10,324  +849.4    +27.6    +1708.6   +8.6
+``anm_angle_regs``  full  29,816  6           6,460   +905.1    +24.5    +1381.9   +11.1
+``anm_angle_cal``   full  27,593  16          8,419   +948.4    +18.6    +1671.9   +9.0
+``anm_angle_ctl``   full  3,927   0           479     +1229.9   +26.7    +1629.5   +10.7
+==================  ====  ======  ==========  ======  ========  =======  ========  =======
+
+
+Layout notes
+============
+
+Hold margins
+------------
+
+Hold is repaired to a margin of 10 ps, because detailed routing takes a few
+picoseconds off the hold slack that the repair saw at global routing.
+``anm_dres`` kept -2.5 ps at the fast corner with that margin, so its repair
+aims at 20 ps. After detailed routing eleven units of the CFAR block keep
+less than 10 ps at the fast corner (``anm_dres`` +3.5 ps, ``anm_rowbuf``
++4.4 ps, ``anm_cmap`` +5.8 ps, ``anm_axi_rd`` +6.3 ps, ``anm_os`` and
+``anm_intf`` +7.3 ps, ``anm_decide`` +7.7 ps, ``anm_axi_wr`` +7.9 ps,
+``anm_winsum`` +8.1 ps, ``anm_peak`` +8.2 ps, ``anm_gather`` +9.8 ps), and
+``anm_intf`` keeps +9.0 ps at the slow corner. In the angle block
+``anm_angle_fft`` (+5.3 ps), ``anm_angle_peak`` (+8.6 ps) and
+``anm_angle_cal`` (+9.0 ps) keep less than the margin at the fast corner.
+None is negative.
+
+Utilization
+-----------
+
+Most units are laid out at 40% utilization on a square core. ``anm_regs``
+gets 30%, because the two macros of its threshold table are 166.6 um tall,
+taller than the side of a square core at 40%. ``anm_ctl`` gets 20%, because
+it takes the whole job word and its pins do not fit around a smaller core.
+``anm_angle_cal`` gets 28%, because a square core at 40% holds three of its
+macros a column and its six columns do not fit across it. ``anm_gather`` is
+laid out at 31% with a placement density of 0.45, which spreads the cells
+away from the macro pins, and with its register files in columns (below).
+Its layout is sensitive to where its four register files land, and without
+the columns the release 2.0.2 unit left 77 spacing faults at a register file
+edge at those settings and 1 at a density of 0.40. These settings are made
+for each unit alone in ``syn/config.mk``.
+
+``anm_dres`` keeps its tables in 18 single-port 2048 x 39 macros. A first
+version with 18 register files for its match tables could not be routed at
+any utilization or halo tried (more than a thousand spacing faults at their
+pin edges), so its candidates are read one at a time (see
+``doc/architecture.rst``).
+
+Register files in columns
+-------------------------
+
+The calibration, transform and peak units of the angle block hold 16, 16 and
+8 register files of 128 x 64 bits (the grid buffers, the transpose buffers and
+the power buffer), and ``anm_gather`` holds four. Each of these macros has all
+of its 210 signal pins on one 33.6 um edge on M4. The macro placer put pairs
+of them pin edge to pin edge, where the router could not reach every pin, so
+in these four units the macros are placed by our own script,
+``syn/macro_columns.tcl``, and no other unit is affected.
+
+The script stacks the macros in columns from the left of the core and turns
+every macro so that its pins face left. Each column has a 20 um channel of
+standard cells in front of its pin edge, so no two pin edges face each other.
+Each macro is also moved right by less than one track, so that its pins lie on
+M4 tracks and halfway between two M5 tracks. Without that shift, a column
+whose pins lay within 4 nm of an M5 track got vias dropped onto its pins, and
+their M4 enclosures came too close to the macro's rails just inside the edge.
+A first layout of ``anm_angle_fft`` with the columns alone left 1,755 faults
+that way, and ``anm_angle_cal`` (at 28%) left 1,283. ``anm_angle_peak``
+routed clean before the shift, since the pins of its two columns lay 12 and
+20 nm from the nearest M5 track.
+
+The os unit at full size
+------------------------
+
+The Doppler sort and split select of the 2D estimators do not shrink with
+``MAX_TR``, so ``anm_os`` at ``MAX_TR=4`` is still 210,655 routed cells. At
+full size (``MAX_TR=32``) it was laid out for release 2.0.2 with
+``make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=``.
+
+==================  ==========================
+Figure              Full-size ``anm_os``
+==================  ==========================
+Cells               442,932
+Area                60,031 um^2
+WC setup, hold      +651.2 ps, +34.5 ps
+BC setup, hold      +1866.0 ps, +8.1 ps
+DRC, unrouted nets  0, 0
+Equivalence         proved
+Time                12.7 minutes on four cores
+==================  ==========================
+
+Unit synthesis at full size (``make synth-unit UNIT=anm_os``) gives 394,335
+cells, 55,495 um^2 and +319.0 ps of slack on the timed netlist (+376 ps by the
+layout estimate). ``anm_winsum``, ``anm_decide``, ``anm_dres``, ``anm_peak``,
+``anm_cmap``, ``anm_regs`` and the angle block's transform and peak units are
+above 40,000 cells too, and are laid out at full size as units of their own.
+
+
+Release runs
+============
+
+For release 2.0.2 the release targets below ran on its final tree. Three runs
+of the angle block were not repeated, because no RTL of the angle block
+changed, and the table gives the release each comes from. Several runs shared
+six cores of one machine at the same time, and their times include that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 26 32
+
+   * - Run
+     - Tree
+     - Jobs and time
+     - Result
+   * - ``make pnr``
+     - Release 2.0.2, final tree
+     - Two units at a time on six cores. The layouts took 1,820 s, and with
+       both syntheses and both gate-level runs after them the invocation took
+       1,968 s (32.8 minutes)
+     - 19 of 19 units routed clean and proved equal
+   * - ``make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=``
+     - Release 2.0.2
+     - 12.7 minutes on four cores
+     - See the os unit at full size
+   * - ``make synth``
+     - Release 2.0.2
+     - In ``make pnr``
+     - 959,038 cells, 302,244 um^2 with the RAM macros, worst slack +76.3 ps on
+       the timed netlist (``anm_decide`` SNR noise sum) and +21 ps on the
+       layout estimate. The same ``anm_decide`` laid out as a unit keeps
+       +417.6 ps
+   * - ``make synth-angle``
+     - Release 2.0.1, and the release 2.0.2 tree with the same result
+     - Alone, and again in ``make pnr``
+     - 199,795 cells, 46,118 um^2 with the RAM macros, worst slack +244.5 ps on
+       the timed netlist (``anm_angle_cal`` coefficient product) and +240 ps by
+       the layout estimate
+   * - ``make gate``
+     - Release 2.0.2 netlist
+     - 39 s in ``make pnr``
+     - ca_one_look passes (458 checks), every control output known in and after
+       reset
+   * - ``make gate-angle``
+     - Release 2.0.2 netlist
+     - 6 s in ``make pnr``
+     - grid_32x2 passes (1,007 checks), every control output known in and after
+       reset
+   * - ``make test-full``
+     - Release 2.0.2
+     - 29 minutes with four jobs on six cores shared with other release runs
+     - All 197 top-level runs of the CFAR block (179 cases and 18 seeds) pass
+       in the simulator from unknown state (852,546 checks) and under
+       Verilator. The angle and chained cases run as in ``make test``, and the
+       13 unit testbenches of both blocks pass in both. 36 of 37 targets pass,
+       and ``targets-stagger`` fails as its known issue
+   * - ``make test-full-frame``
+     - Release 2.0.2
+     - One thread of a busy machine. dir_full_frame took 16 s to generate and
+       172 s to simulate, bl_frame_full 28 s and 230 s
+     - dir_full_frame passes (34,646 checks, 7.96 samples a cycle).
+       bl_frame_full passes in 6,578,104 cycles (7.65 samples a cycle over both
+       passes, 69,400 checks)
+   * - ``make release-dir_wide_os2d_full``
+     - Release 2.0.2
+     - One thread of a busy machine, 8 s to generate and 160 s to simulate
+     - Passes
+   * - ``make random-long``
+     - Release 2.0.2
+     - 36 minutes with three jobs on six cores shared with the layout runs
+     - Seeds 1001 to 1100 pass (1,393,655 checks), with stagger and blanking
+       jobs among the others
+   * - ``make test-angle-top-all``
+     - Release 2.0.2
+     - Not recorded
+     - All 49 cases and 3 seeds pass in the simulator from unknown state
+       (77,070 checks)
+   * - ``make hold-faults``
+     - Release 2.0.2
+     - 558 s with two jobs
+     - 25 of 25 rows caught
+   * - ``make mutant-equiv ID=M22``, ``ID=M64``
+     - Release 2.0.2
+     - 40 s and 320 s
+     - Both proved equivalent
+   * - ``make random-angle-long``
+     - Release 2.0.1, not repeated
+     - Not recorded
+     - Seeds 101 to 140 pass under Verilator (127,592 checks)
+   * - ``make test-angle-throughput-full``
+     - Release 2.0, not repeated
+     - Not recorded
+     - 4,096 records of four looks in 9,110,934 cycles (2,224.3 a record), of
+       two looks in 4,556,184 and of one look in 2,278,828 cycles
+   * - ``make targets-angle-full``
+     - Release 2.0, not repeated
+     - Not recorded
+     - 9,943 peak bins compared and none differ (57 within the fixed-point
+       bound, none of them moved). Offsets worst 1.18 LSB of 2^-12 bin, power
+       worst 0.61 LSB
+
+
+The CI form of the angle throughput (throughput_ci, 570,759 cycles for 256
+records) was measured on the RTL before the timing fixes, whose transform rate
+is unchanged.
+
+
+CI results
+==========
+
+The top-level figures of ``make test`` for release 2.0.2 are 179 cases and 18
+random seeds of the CFAR block (210 random jobs, 20 of them in stagger mode),
+all passing under Verilator from a random start state, and the 74 cases of
+``dv/tests/sim_ci.tsv``, all passing in the simulator from unknown state too.
+The angle block adds 49 cases and 3 seeds, of which the 18 cases of
+``dv/tests/angle_sim_ci.tsv`` also run in the simulator, and 4 chained cases
+run through both blocks.
+
+Coverage is taken from the top-level Verilator runs of ``make test`` alone.
+Every unit of the CFAR block reaches 100% of its lines and branches, with the
+same 32 lines and 6 branches excluded as in release 2.0.1, for the reasons in
+``dv/coverage/exclusions.txt``. All 243 cover points are hit, among them the
+three hold points of os. The table gives the covered lines and branches of
+each unit.
+
+======  =====  ========
+Unit    Lines  Branches
+======  =====  ========
+regs    341    196
+ctl     293    120
+axi_rd  135    64
+axi_wr  173    52
+integ   110    50
+rowbuf  193    68
+winsum  269    112
+os      294    112
+decide  330    48
+peak    442    26
+gather  182    84
+cmap    324    110
+intf    179    82
+dres    542    182
+shared  68     76
+Total   3,875  1,382
+======  =====  ========
+
+The angle block has no exclusion, and its 29 cover points are all hit. Its
+write master is reported but not held to the target, because the angle block
+uses only part of it, and the CFAR block's runs hold the same files to the
+target (see ``doc/known_issues.rst``).
+
+=====================  ======================  ==================
+Unit                   Lines                   Branches
+=====================  ======================  ==================
+regs                   100%                    100%
+ctl                    99.0%                   100%
+cal                    97.8%                   99.3%
+fft                    99.4%                   100%
+peak                   99.3%                   97.3%
+axi_rd                 91.1%                   93.8%
+shared                 100%                    91.7%
+Total                  98.6% (2,315 of 2,349)  98.6% (718 of 728)
+axi_wr, reported only  74.6%                   65.4%
+=====================  ======================  ==================
+
+The planted-fault table holds 95 rows. On the release 2.0.2 RTL 89 are killed,
+and 32 rows moved to the new line numbers of their unchanged lines, with none
+left without its line. M22, M47, M64 and M88 are proved equivalent with
+``make mutant-equiv``, and M06 and M18 are waived as equivalent with their
+reasons in the table. The 16 rows M82 to M97 are drawn from the angle block's
+units (8 control, 8 datapath). 15 of them are killed and M88 is proved
+equivalent, in about 220 s of CPU time. The two proofs of the angle block
+(``formal-angle_grid``, ``formal-angle_ctl``) are unbounded by k-induction,
+and all eight reach runs find their goal, in about 40 s and 2 minutes of CPU
+time.
+
+
+CI on two cores
+===============
+
+CI time is measured with ``.ci/run`` from a clean clone with an empty HOME,
+pinned to two cores with ``taskset``. For release 2.0.2 every step passed. The
+other six cores of the machine ran ``make test-full`` and the equivalence
+proofs of M22 and M64 for part of that time.
+
+================================  ===========  ==========================
+Step                              Wall time    CPU time
+================================  ===========  ==========================
+lint                              27 s         45 s
+elab                              1 s          1 s
+test                              2,680 s      5,324 s
+coverage                          7 s          7 s
+formal                            310 s        617 s
+mutants-ci                        945 s        1,872 s
+Whole run, with the installation  66 min 27 s  7,883 s (198% of one core)
+================================  ===========  ==========================
+
+Verilator options (loop unrolling, ``-O2``, ``-O3``, ``-Os``) and a
+reduced-size build were tried and gained nothing measurable.
+
+
+Make targets
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - What it runs
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on the full-size and reduced builds, and
+       on the checkers
+   * - ``make elab``
+     - Synthesis read of the whole design, refusing latches, loops, undriven
+       and multiply driven nets
+   * - ``make test``
+     - Unit testbenches in the simulator, model tests, target measurements,
+       every top-level case of both blocks and the chained cases once under
+       Verilator from a random start state with coverage on, and the cases of
+       ``dv/tests/sim_ci.tsv`` (resets, aborts, watchdogs, errors, config
+       errors, requests that meet, one case for each estimator and one for
+       every clutter mode) also in the simulator from unknown state
+   * - ``make test-full``
+     - Release check: what ``make test`` runs, with every top-level case and CI
+       random seed also in the simulator from unknown state, and every unit
+       testbench also under Verilator
+   * - ``make coverage``
+     - Line, branch and cover-point figures of the Verilator runs, against 90%
+       and every cover point hit
+   * - ``make formal``
+     - SymbiYosys proofs (sizes and times in ``doc/architecture.rst``)
+   * - ``make mutants-ci``, ``make mutants``, ``make mutant-equiv ID=...``
+     - Planted-fault runs of ``dv/mutants/mutants.tsv`` (deliberate test bugs,
+       each applied to a copy of the tree), and the equivalence proof of a
+       surviving row
+   * - ``make hold-faults``
+     - Release check: each hold assertion against a copy of the RTL with its
+       enable removed (``dv/mutants/holds.tsv``)
+   * - ``make ci``
+     - The six CI steps above, with the time of each
+   * - ``make pnr``, ``make pnr-unit UNIT=...``
+     - Release checks: synthesis, layout at the WC and BC corners and
+       equivalence of every unit (or one), then ``make synth`` and
+       ``make gate``
+   * - ``make synth``, ``make synth-units``
+     - Synthesis of the whole design, or of each unit, at the slow corner
+   * - ``make gate``
+     - One top-level case on the synthesized full-size netlist from unknown
+       state, with the reset checks
+   * - ``make random-long``
+     - The long constrained-random regression, run before a release
+   * - ``make test-full-frame``
+     - Two frames at the full size of the shipped build, one look without
+       blanking and two looks with it, run before a release
+   * - ``make formal-axi_rd-wide``
+     - The read-master proof at eight outstanding bursts
+   * - ``make coverage-angle``
+     - The coverage figures of the angle block's runs alone (also run by
+       ``make coverage``)
+   * - ``make pnr-angle``
+     - Release check of the angle block: layout and equivalence of its units,
+       then ``make synth-angle`` and ``make gate-angle``
+   * - ``make synth-angle``, ``make gate-angle``
+     - Synthesis of the whole angle block, and one angle case on its netlist
+       from unknown state
+   * - ``make test-angle-top-all``
+     - Every angle case also in the simulator from unknown state (release)
+   * - ``make test-angle-throughput-full``
+     - The angle block's throughput over 4,096 records of one, two and four
+       looks (release)
+   * - ``make random-angle-long``
+     - The long random regression of angle jobs (release)
+   * - ``make targets-angle-full``
+     - The accuracy figures of the angle model over 10,000 targets (release)
+
+
+Where the cases run
+===================
+
+Every top-level case runs under Verilator from a random start state in
+``make test``, with assertions and coverage on. The simulator run from unknown
+state is kept in CI for the cases where an unknown value is most likely to
+hide, which ``dv/tests/sim_ci.tsv`` lists with a reason each. The make step
+refuses that list if it leaves out a case of the kinds below, or if its cases
+together leave out an estimator, a clutter mode or an interference mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Cases
+     - Verilator, random start (``make test``)
+     - Simulator from unknown state (``make test``)
+     - Both (``make test-full``)
+   * - Resets: ``rst_*``, ``err_reset_mid_traffic``, ``cm_reset_traffic``,
+       ``bl_reset_pass1``, ``bl_reset_pass2``, ``st_reset_scan``,
+       ``st_reset_resolve``
+     - yes
+     - yes
+     - yes
+   * - Aborts and watchdogs: ``err_abort_*``, ``err_watchdog_*``,
+       ``cm_abort_watchdog``, ``bl_abort_*``, ``bl_watchdog_phases``,
+       ``st_abort_scan``, ``st_abort_resolve``, ``st_watchdog_resolve``,
+       ``st_abort_watchdog_fold``, ``iso_abort_os2d``
+     - yes
+     - yes
+     - yes
+   * - Bus errors: ``err_cube_bursts``, ``err_exokay*``, ``err_map_writes``,
+       ``err_read_write_same_cycle``, ``err_readback_bursts``,
+       ``err_record_writes``, ``err_second_error``, ``err_slverr_cube``,
+       ``err_snapshot_*``, ``cm_err_*``, ``bl_err_*``, ``st_err_*``, and
+       ``err_irq_timing``
+     - yes
+     - yes
+     - yes
+   * - Config errors: ``cfg_*``, ``ca_config_error``, ``cm_config``,
+       ``bl_config``, ``st_config``, ``st_alias_outside``
+     - yes
+     - yes
+     - yes
+   * - Requests that meet: ``err_meet_*``
+     - yes
+     - yes
+     - yes
+   * - One case for each estimator: ``ca_one_look`` (CA), ``est_go_so``,
+       ``est_wca``, ``est_cc``, ``est_os_cmld``, ``est2d_missing_ranks`` (OS2D,
+       CMLD2D)
+     - yes
+     - yes
+     - yes
+   * - Every clutter mode: ``cm_modes_shift``
+     - yes
+     - yes
+     - yes
+   * - Both interference modes, Absolute and Cross, among the ``bl_`` cases
+       above
+     - yes
+     - yes
+     - yes
+   * - A declared cell with every range training cell blanked:
+       ``bl_empty_window_cmap``
+     - yes
+     - yes
+     - yes
+   * - The other 105 cases and the 18 CI random seeds
+     - yes
+     - no
+     - yes
+   * - Angle block: the reset, abort, watchdog, bus-error, config-error and
+       requests-meet cases of ``dv/tests/angle_sim_ci.tsv`` (18)
+     - yes
+     - yes
+     - yes (``make test-angle-top-all``)
+   * - Angle block: the other 31 cases and 3 random seeds
+     - yes
+     - no
+     - yes (``make test-angle-top-all``)
+   * - Chained cases (``dv/tests/cases/chain``, ``tb_anm_chain``)
+     - yes
+     - no
+     - no
+   * - Unit testbenches (``dv/units``, those of the angle block included)
+     - no
+     - yes, from reset and from a random start state
+     - yes
+
