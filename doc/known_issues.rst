@@ -28,9 +28,9 @@ report it as a known issue rather than a failure. That file holds one test,
        and the rule of review finding 27 then reports the record as ambiguous.
        The measured false-alarm rate predicts 1.02% of such records, and 1.08%
        were seen
-   * - CI takes 66 minutes pinned to two cores (``.ci/run`` from a clean clone
-       with an empty HOME, while other cores of the machine were busy), above
-       the aim of half an hour
+   * - CI takes 80 minutes 43 seconds pinned to two cores (``.ci/run`` from a
+       clean clone with an empty HOME, while the other six cores of the machine
+       ran the release runs), above the aim of half an hour
      - The test step is 68% of the CPU time. Most of it goes to the 197
        top-level Verilator runs of the CFAR block, its 74 simulator runs from
        unknown state and the Verilator build of its testbench, and ``anm_os``
@@ -42,10 +42,10 @@ report it as a known issue rather than a failure. That file holds one test,
        that still measures its figure
    * - Layout is unit by unit, with no layout of the whole top, and ``anm_os``
        is laid out at ``MAX_TR=4`` in ``make pnr``
-     - The top is about 959,000 cells after synthesis. The wires between units
+     - The top is about 963,000 cells after synthesis. The wires between units
        are covered only by the port budgets of the SDC (20% of the cycle on
-       each side). ``anm_os`` was laid out at full size with the release 2.0.2
-       RTL
+       each side). ``anm_os`` was last laid out at full size with the release
+       2.0.2 RTL, whose logic release 2.0.3 keeps
    * - The angle block is laid out unit by unit, and its whole top (199,795
        cells after synthesis) is not laid out
      - The wires between its units are covered only by the port budgets of the
@@ -237,4 +237,12 @@ report it as a known issue rather than a failure. That file holds one test,
      - Verilog-2005 has no interfaces, and each top is read on its own by its
        file list. The register files behind the two APB slaves share one front
        end, ``anm_apb_front``
-
+   * - A few names stay as they were, among them ``sh_wr_addr``, which is
+       ``[8:0]`` in ``anm_cfar`` and ``anm_ctl`` and ``ANM_PIDX_W`` wide in
+       ``anm_decide``
+     - The release notes of 2.0.3 list each with its reason. ``sh_wr_addr`` has
+       the same width in all three, and was found after the layout of release
+       2.0.3 had started
+   * - The planted-fault and hold-fault scripts work in ``build/`` whatever
+       ``BUILD_DIR`` says, so two of their runs cannot share one clone
+     - Each release run of them uses a clone of its own

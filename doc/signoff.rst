@@ -31,14 +31,15 @@ Layout by unit
 Slacks are in picoseconds, areas in square microns with the RAM macros, and
 cells are the routed cells without fill and tap cells. Every unit has 0 DRC
 violations and 0 unrouted nets, and its routed netlist is proved equal to its
-RTL. All 19 units were laid out for release 2.0.2 in one ``make pnr`` run on
-its final tree. The units that the holds of that release did not change gave
-the same figures as in release 2.0.1.
+RTL. All 19 units were laid out for release 2.0.3 in one ``make pnr`` run on
+its final tree (see the report below). Every unit but ``anm_os`` gave the same
+figures as in release 2.0.2. ``anm_os`` lost three duplicate registers in
+release 2.0.3, so its netlist and layout moved a little.
 
 ==============  ============  =======  ==========  ======  ========  =======  ========  =======
 Unit            Size          Cells    RAM macros  Area    WC setup  WC hold  BC setup  BC hold
 ==============  ============  =======  ==========  ======  ========  =======  ========  =======
-``anm_os``      ``MAX_TR=4``  210,655  0           29,488  +613.6    +25.1    +1936.3   +7.3
+``anm_os``      ``MAX_TR=4``  211,188  0           29,425  +621.0    +12.3    +1934.3   +7.6
 ``anm_winsum``  full          172,489  0           23,966  +698.2    +10.4    +1716.7   +8.1
 ``anm_decide``  full          131,096  1           22,542  +417.6    +21.6    +1435.1   +7.7
 ``anm_dres``    full          80,600   18          72,458  +1046.4   +20.1    +1667.5   +3.5
@@ -79,8 +80,8 @@ picoseconds off the hold slack that the repair saw at global routing.
 ``anm_dres`` kept -2.5 ps at the fast corner with that margin, so its repair
 aims at 20 ps. After detailed routing eleven units of the CFAR block keep
 less than 10 ps at the fast corner (``anm_dres`` +3.5 ps, ``anm_rowbuf``
-+4.4 ps, ``anm_cmap`` +5.8 ps, ``anm_axi_rd`` +6.3 ps, ``anm_os`` and
-``anm_intf`` +7.3 ps, ``anm_decide`` +7.7 ps, ``anm_axi_wr`` +7.9 ps,
++4.4 ps, ``anm_cmap`` +5.8 ps, ``anm_axi_rd`` +6.3 ps, ``anm_intf`` +7.3 ps,
+``anm_os`` +7.6 ps, ``anm_decide`` +7.7 ps, ``anm_axi_wr`` +7.9 ps,
 ``anm_winsum`` +8.1 ps, ``anm_peak`` +8.2 ps, ``anm_gather`` +9.8 ps), and
 ``anm_intf`` keeps +9.0 ps at the slow corner. In the angle block
 ``anm_angle_fft`` (+5.3 ps), ``anm_angle_peak`` (+8.6 ps) and
@@ -136,9 +137,11 @@ The os unit at full size
 ------------------------
 
 The Doppler sort and split select of the 2D estimators do not shrink with
-``MAX_TR``, so ``anm_os`` at ``MAX_TR=4`` is still 210,655 routed cells. At
-full size (``MAX_TR=32``) it was laid out for release 2.0.2 with
-``make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=``.
+``MAX_TR``, so ``anm_os`` at ``MAX_TR=4`` is still 211,188 routed cells. At
+full size (``MAX_TR=32``) it was last laid out for release 2.0.2 with
+``make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=``. The logic of release 2.0.3
+is the same (see the release notes), and the full-size layout was not run
+again.
 
 ==================  ==========================
 Figure              Full-size ``anm_os``
@@ -162,10 +165,11 @@ above 40,000 cells too, and are laid out at full size as units of their own.
 Release runs
 ============
 
-For release 2.0.2 the release targets below ran on its final tree. Three runs
-of the angle block were not repeated, because no RTL of the angle block
-changed, and the table gives the release each comes from. Several runs shared
-six cores of one machine at the same time, and their times include that.
+For release 2.0.3 the release targets below ran on its final tree, on one
+machine of eight cores. ``make pnr`` had six cores to itself by ``taskset``,
+while CI ran on the other two, and the later runs shared the same six cores.
+The times include that sharing. Four runs were not repeated, because the
+logic did not change, and the table gives the release each comes from.
 
 .. list-table::
    :header-rows: 1
@@ -176,75 +180,74 @@ six cores of one machine at the same time, and their times include that.
      - Jobs and time
      - Result
    * - ``make pnr``
-     - Release 2.0.2, final tree
-     - Two units at a time on six cores. The layouts took 1,820 s, and with
-       both syntheses and both gate-level runs after them the invocation took
-       1,968 s (32.8 minutes)
-     - 19 of 19 units routed clean and proved equal
-   * - ``make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=``
-     - Release 2.0.2
-     - 12.7 minutes on four cores
-     - See the os unit at full size
+     - Release 2.0.3, final tree
+     - Two units at a time on six cores (``PNR_JOBS=2``, ``PNR_CORES=3``). The
+       layouts took 1,865 s, and with both syntheses and both gate-level runs
+       after them the invocation took 1,974 s (32.9 minutes)
+     - 19 of 19 units routed clean and proved equal (report below)
    * - ``make synth``
-     - Release 2.0.2
+     - Release 2.0.3
      - In ``make pnr``
-     - 959,038 cells, 302,244 um^2 with the RAM macros, worst slack +76.3 ps on
-       the timed netlist (``anm_decide`` SNR noise sum) and +21 ps on the
-       layout estimate. The same ``anm_decide`` laid out as a unit keeps
-       +417.6 ps
+     - 962,699 cells, 302,439 um^2 with the RAM macros, worst slack +25.4 ps on
+       the timed netlist (``anm_winsum`` lead-sum pipeline) and +5 ps on the
+       layout estimate. Release 2.0.2 gave 959,038 cells and +76.3 ps with the
+       same logic
    * - ``make synth-angle``
-     - Release 2.0.1, and the release 2.0.2 tree with the same result
-     - Alone, and again in ``make pnr``
+     - Release 2.0.3
+     - In ``make pnr``
      - 199,795 cells, 46,118 um^2 with the RAM macros, worst slack +244.5 ps on
        the timed netlist (``anm_angle_cal`` coefficient product) and +240 ps by
-       the layout estimate
+       the layout estimate, as in release 2.0.2
    * - ``make gate``
-     - Release 2.0.2 netlist
-     - 39 s in ``make pnr``
+     - Release 2.0.3 netlist
+     - 21 s in ``make pnr``
      - ca_one_look passes (458 checks), every control output known in and after
        reset
    * - ``make gate-angle``
-     - Release 2.0.2 netlist
-     - 6 s in ``make pnr``
+     - Release 2.0.3 netlist
+     - 3 s in ``make pnr``
      - grid_32x2 passes (1,007 checks), every control output known in and after
        reset
+   * - ``make hold-faults``
+     - Release 2.0.3
+     - 433 s with two jobs
+     - 25 of 25 rows caught
    * - ``make test-full``
-     - Release 2.0.2
-     - 29 minutes with four jobs on six cores shared with other release runs
+     - Release 2.0.3
+     - 2,936 s with four jobs on six cores shared with other release runs
      - All 197 top-level runs of the CFAR block (179 cases and 18 seeds) pass
        in the simulator from unknown state (852,546 checks) and under
        Verilator. The angle and chained cases run as in ``make test``, and the
        13 unit testbenches of both blocks pass in both. 36 of 37 targets pass,
        and ``targets-stagger`` fails as its known issue
    * - ``make test-full-frame``
-     - Release 2.0.2
-     - One thread of a busy machine. dir_full_frame took 16 s to generate and
-       172 s to simulate, bl_frame_full 28 s and 230 s
+     - Release 2.0.3
+     - One job each, in the same invocation as ``make random-long``.
+       dir_full_frame took 18 s to generate and 198 s to simulate,
+       bl_frame_full 34 s and 352 s
      - dir_full_frame passes (34,646 checks, 7.96 samples a cycle).
        bl_frame_full passes in 6,578,104 cycles (7.65 samples a cycle over both
        passes, 69,400 checks)
-   * - ``make release-dir_wide_os2d_full``
-     - Release 2.0.2
-     - One thread of a busy machine, 8 s to generate and 160 s to simulate
-     - Passes
    * - ``make random-long``
-     - Release 2.0.2
-     - 36 minutes with three jobs on six cores shared with the layout runs
+     - Release 2.0.3
+     - 2,343 s for this and ``make test-full-frame`` with three jobs on six
+       shared cores
      - Seeds 1001 to 1100 pass (1,393,655 checks), with stagger and blanking
        jobs among the others
-   * - ``make test-angle-top-all``
-     - Release 2.0.2
-     - Not recorded
-     - All 49 cases and 3 seeds pass in the simulator from unknown state
-       (77,070 checks)
-   * - ``make hold-faults``
-     - Release 2.0.2
-     - 558 s with two jobs
-     - 25 of 25 rows caught
-   * - ``make mutant-equiv ID=M22``, ``ID=M64``
-     - Release 2.0.2
-     - 40 s and 320 s
-     - Both proved equivalent
+   * - ``make test-angle-top-all``, ``make release-dir_wide_os2d_full``
+     - Release 2.0.3
+     - 214 s with two jobs on two cores
+     - All 49 angle cases and 3 seeds pass in the simulator from unknown state
+       (77,070 checks). dir_wide_os2d_full passes (9 s to generate, 178 s to
+       simulate)
+   * - ``make mutant-equiv`` of M22, M47, M64 and M88
+     - Release 2.0.3
+     - 39 s, 58 s, 299 s and 101 s, one after another on two cores
+     - All four proved equivalent
+   * - ``make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=``
+     - Release 2.0.2, not repeated
+     - 12.7 minutes on four cores
+     - See the os unit at full size
    * - ``make random-angle-long``
      - Release 2.0.1, not repeated
      - Not recorded
@@ -261,16 +264,35 @@ six cores of one machine at the same time, and their times include that.
        bound, none of them moved). Offsets worst 1.18 LSB of 2^-12 bin, power
        worst 0.61 LSB
 
+The report of the ``make pnr`` run gives one line a unit.
 
-The CI form of the angle throughput (throughput_ci, 570,759 cycles for 256
-records) was measured on the RTL before the timing fixes, whose transform rate
-is unchanged.
+.. code-block:: text
+
+   anm_winsum cells=172489 macros=0 area=23965.5 wc_setup=698.2 wc_hold=10.4 bc_setup=1716.7 bc_hold=8.1 drc=0 unrouted=0 eq=proved size=full
+   anm_decide cells=131096 macros=1 area=22542.4 wc_setup=417.6 wc_hold=21.6 bc_setup=1435.1 bc_hold=7.7 drc=0 unrouted=0 eq=proved size=full
+   anm_os cells=211188 macros=0 area=29425.0 wc_setup=621.0 wc_hold=12.3 bc_setup=1934.3 bc_hold=7.6 drc=0 unrouted=0 eq=proved size=MAX_TR=4
+   anm_rowbuf cells=48877 macros=24 area=73563.9 wc_setup=1421.4 wc_hold=10.5 bc_setup=1673.2 bc_hold=4.4 drc=0 unrouted=0 eq=proved size=full
+   anm_cmap cells=50277 macros=32 area=14487.8 wc_setup=489.7 wc_hold=16.4 bc_setup=1688.6 bc_hold=5.8 drc=0 unrouted=0 eq=proved size=full
+   anm_regs cells=40614 macros=2 area=12635.7 wc_setup=752.1 wc_hold=35.2 bc_setup=1294.9 bc_hold=13.7 drc=0 unrouted=0 eq=proved size=full
+   anm_axi_rd cells=23397 macros=4 area=11959.3 wc_setup=1387.3 wc_hold=23.0 bc_setup=1661.6 bc_hold=6.3 drc=0 unrouted=0 eq=proved size=full
+   anm_peak cells=51162 macros=0 area=7265.2 wc_setup=975.2 wc_hold=31.1 bc_setup=1773.5 bc_hold=8.2 drc=0 unrouted=0 eq=proved size=full
+   anm_axi_wr cells=30092 macros=13 area=7234.2 wc_setup=1421.0 wc_hold=14.6 bc_setup=1709.9 bc_hold=7.9 drc=0 unrouted=0 eq=proved size=full
+   anm_gather cells=11923 macros=4 area=2868.3 wc_setup=731.4 wc_hold=24.9 bc_setup=1637.3 bc_hold=9.8 drc=0 unrouted=0 eq=proved size=full
+   anm_intf cells=36471 macros=2 area=10835.6 wc_setup=566.8 wc_hold=9.0 bc_setup=1192.2 bc_hold=7.3 drc=0 unrouted=0 eq=proved size=full
+   anm_dres cells=80600 macros=18 area=72458.5 wc_setup=1046.4 wc_hold=20.1 bc_setup=1667.5 bc_hold=3.5 drc=0 unrouted=0 eq=proved size=full
+   anm_integ cells=10448 macros=0 area=1362.8 wc_setup=688.1 wc_hold=32.0 bc_setup=1703.9 bc_hold=10.1 drc=0 unrouted=0 eq=proved size=full
+   anm_ctl cells=4911 macros=0 area=603.4 wc_setup=267.8 wc_hold=28.5 bc_setup=1359.0 bc_hold=11.0 drc=0 unrouted=0 eq=proved size=full
+   anm_angle_fft cells=79341 macros=16 area=16319.7 wc_setup=1153.6 wc_hold=27.0 bc_setup=1582.8 bc_hold=5.3 drc=0 unrouted=0 eq=proved size=full
+   anm_angle_cal cells=27593 macros=16 area=8419.1 wc_setup=948.4 wc_hold=18.6 bc_setup=1671.9 bc_hold=9.0 drc=0 unrouted=0 eq=proved size=full
+   anm_angle_peak cells=54140 macros=8 area=10324.4 wc_setup=849.4 wc_hold=27.6 bc_setup=1708.6 bc_hold=8.6 drc=0 unrouted=0 eq=proved size=full
+   anm_angle_regs cells=29816 macros=6 area=6460.4 wc_setup=905.1 wc_hold=24.5 bc_setup=1381.9 bc_hold=11.1 drc=0 unrouted=0 eq=proved size=full
+   anm_angle_ctl cells=3927 macros=0 area=478.7 wc_setup=1229.9 wc_hold=26.7 bc_setup=1629.5 bc_hold=10.7 drc=0 unrouted=0 eq=proved size=full
 
 
 CI results
 ==========
 
-The top-level figures of ``make test`` for release 2.0.2 are 179 cases and 18
+The top-level figures of ``make test`` for release 2.0.3 are 179 cases and 18
 random seeds of the CFAR block (210 random jobs, 20 of them in stagger mode),
 all passing under Verilator from a random start state, and the 74 cases of
 ``dv/tests/sim_ci.tsv``, all passing in the simulator from unknown state too.
@@ -280,7 +302,7 @@ run through both blocks.
 
 Coverage is taken from the top-level Verilator runs of ``make test`` alone.
 Every unit of the CFAR block reaches 100% of its lines and branches, with the
-same 32 lines and 6 branches excluded as in release 2.0.1, for the reasons in
+same 32 lines and 6 branches excluded as in release 2.0.2, for the reasons in
 ``dv/coverage/exclusions.txt``. All 243 cover points are hit, among them the
 three hold points of os. The table gives the covered lines and branches of
 each unit.
@@ -293,9 +315,9 @@ ctl     293    120
 axi_rd  135    64
 axi_wr  173    52
 integ   110    50
-rowbuf  193    68
+rowbuf  192    68
 winsum  269    112
-os      294    112
+os      288    112
 decide  330    48
 peak    442    26
 gather  182    84
@@ -303,7 +325,7 @@ cmap    324    110
 intf    179    82
 dres    542    182
 shared  68     76
-Total   3,875  1,382
+Total   3,868  1,382
 ======  =====  ========
 
 The angle block has no exclusion, and its 29 cover points are all hit. Its
@@ -325,9 +347,8 @@ Total                  98.6% (2,315 of 2,349)  98.6% (718 of 728)
 axi_wr, reported only  74.6%                   65.4%
 =====================  ======================  ==================
 
-The planted-fault table holds 95 rows. On the release 2.0.2 RTL 89 are killed,
-and 32 rows moved to the new line numbers of their unchanged lines, with none
-left without its line. M22, M47, M64 and M88 are proved equivalent with
+The planted-fault table holds 95 rows. On the release 2.0.3 RTL 89 are killed.
+68 rows moved with their lines, and none was left without its line. M22, M47, M64 and M88 are proved equivalent with
 ``make mutant-equiv``, and M06 and M18 are waived as equivalent with their
 reasons in the table. The 16 rows M82 to M97 are drawn from the angle block's
 units (8 control, 8 datapath). 15 of them are killed and M88 is proved
@@ -341,21 +362,24 @@ CI on two cores
 ===============
 
 CI time is measured with ``.ci/run`` from a clean clone with an empty HOME,
-pinned to two cores with ``taskset``. For release 2.0.2 every step passed. The
-other six cores of the machine ran ``make test-full`` and the equivalence
-proofs of M22 and M64 for part of that time.
+pinned to two cores with ``taskset``. For release 2.0.3 every step passed on
+the clone of the last commit that changed RTL or tests (later commits change
+only documents). The other six cores of the machine ran ``make pnr``, then
+``make test-full``, ``make hold-faults``, ``make random-long`` and the
+equivalence checks of the release for the whole time, so the test step took
+longer than it does on an idle machine (2,680 s for release 2.0.2).
 
-================================  ===========  ==========================
+================================  ===========  =====================
 Step                              Wall time    CPU time
-================================  ===========  ==========================
-lint                              27 s         45 s
-elab                              1 s          1 s
-test                              2,680 s      5,324 s
-coverage                          7 s          7 s
-formal                            310 s        617 s
-mutants-ci                        945 s        1,872 s
-Whole run, with the installation  66 min 27 s  7,883 s (198% of one core)
-================================  ===========  ==========================
+================================  ===========  =====================
+lint                              30 s         49 s
+elab                              1 s          2 s
+test                              3,263 s      6,349 s
+coverage                          7 s          8 s
+formal                            356 s        613 s
+mutants-ci                        1,170 s      1,884 s
+Whole run, with the installation  80 min 43 s  8,905 s in the steps
+================================  ===========  =====================
 
 Verilator options (loop unrolling, ``-O2``, ``-O3``, ``-Os``) and a
 reduced-size build were tried and gained nothing measurable.

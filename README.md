@@ -147,18 +147,18 @@ summarizes them. `doc/signoff.rst` lists every target and where each case runs.
 
 `make pnr` lays out each unit of both blocks on its own from one configuration
 (`syn/config.mk`) and one SDC (`syn/anm_cfar.sdc`), with `anm_os` at
-`MAX_TR=4`. The figures are of release 2.0.2, apart from a few angle block
-runs on earlier trees with the same angle datapath (`doc/signoff.rst` gives the
-tree and time of each run). Rates are complex samples a cycle at 200 cycles of
+`MAX_TR=4`. The figures are of release 2.0.3, apart from a few runs on
+earlier trees with the same logic (`doc/signoff.rst` gives the tree and time
+of each run). Rates are complex samples a cycle at 200 cycles of
 read latency with 10% random read-data stalls.
 
 | Figure | Make target | Measured | Required |
 |---|---|---|---|
-| Integration rate, packed rows (range stride 768) | `make test` (throughput_packed) | 7.09 | at least 6.8 |
-| Integration rate, one cell a run, cells crossing 4 KB | `make test` (throughput_cell_runs) | 7.04 | at least 6.8 |
+| Integration rate, packed rows (range stride 768) | `make test` (throughput_packed) | 7.10 | at least 6.8 |
+| Integration rate, one cell a run, cells crossing 4 KB | `make test` (throughput_cell_runs) | 7.03 | at least 6.8 |
 | Integration rate, four looks in clutter Detect mode | `make test` (cm_throughput_detect) | 7.06 | at least 6.8 |
 | Integration rate, one look at R = 512, D = 256 | `make test-full-frame` (dir_full_frame) | 7.96 | at least 6.8 |
-| Default two-look frame of 50.3 million samples at 7.09 a cycle | `make test` (throughput_packed) | 7.1 million cycles, 22 ms | under 30 ms |
+| Default two-look frame of 50.3 million samples at 7.10 a cycle | `make test` (throughput_packed) | 7.1 million cycles, 22 ms | under 30 ms |
 | Frame with blanking, two looks at R = 512, D = 256, W = 11, Absolute | `make test-full-frame` (bl_frame_full) | 6,578,104 cycles (20.6 ms) | 9,600,000 cycles (30 ms) |
 | Pass-2 time of a blanking frame at R = 32, two looks | `make test` (bl_rate) | 4,827 cycles | the case's bound of 18,740 |
 | False-alarm rate, N = 16, design 1e-4, noise mean 2^10 | `make targets` | CA +0.2%, GO +2.1%, SO -1.7%, OS -1.9% | within 10% |
@@ -171,7 +171,7 @@ read latency with 10% random read-data stalls.
 | Resolve pass time | `make test` (test-dres) | 21 cycles an entry above the fixed 32 | N0 (2M + 32) + 32 cycles |
 | SNR field and offsets against the double-precision model | `make test` (every case) | within 2 LSB and 8 LSB | 2/256 dB, 2^-9 bin |
 | Angle block, 4,096 records at 128 x 8 with four looks | `make test-angle-throughput-full` | 9,110,934 cycles (28.5 ms) | 12,800,000 cycles (40 ms) |
-| Angle block, 256 records at 128 x 8 with four looks | `make test` (throughput_ci) | 570,759 cycles | 813,000 cycles |
+| Angle block, 256 records at 128 x 8 with four looks | `make test` (throughput_ci) | 570,774 cycles | 813,000 cycles |
 | Angle transform of a 128 x 8 look | `make test` (test-angle_fft) | 555 cycles | two samples a cycle |
 | Angle peak bins against a double-precision FFT | `make targets` (2,000 targets), `make targets-angle-full` (10,000) | none differ | equal outside the fixed-point bound |
 | Angle offsets and power, worst | as above | 1.29 and 1.18 LSB of 2^-12 bin, 0.59 and 0.61 LSB of power | 2^-9 bin (8 LSB), 2/256 dB |
@@ -183,18 +183,18 @@ read latency with 10% random read-data stalls.
 | Every angle case in the simulator | `make test-angle-top-all` | 49 cases and 3 seeds pass | all pass |
 | Angle random regression | `make random-angle-long` | 40 of 40 seeds | all pass |
 | Chained cases through both blocks | `make test` (test-chain) | 4 of 4 | all pass |
-| CFAR line and branch coverage | `make coverage` | 100% of 3,875 lines and 1,382 branches, 243 of 243 cover points | 90% of each, every cover point hit |
+| CFAR line and branch coverage | `make coverage` | 100% of 3,868 lines and 1,382 branches, 243 of 243 cover points | 90% of each, every cover point hit |
 | Angle line and branch coverage | `make coverage` (coverage-angle) | 98.6% and 98.6%, 29 of 29 cover points, write master apart (known issue) | 90% of each, every cover point hit |
 | Angle block proofs | `make formal` | both unbounded | proved |
 | Planted faults | `make mutants-ci`, `make mutant-equiv` | 89 of 95 killed, 4 proved equivalent, 2 waived | all killed or equivalent, at most 2 waived |
 | Hold faults | `make hold-faults` | 25 of 25 caught | every row caught |
-| Layout of every unit at 320 MHz | `make pnr` | 19 of 19 routed, 0 DRC, worst setup +267.8 ps, worst hold +3.5 ps | every net routed, no DRC, no negative slack at WC and BC |
-| Layout of `anm_os` at full size | `make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` | 442,932 cells, 0 DRC, worst setup +651.2 ps, worst hold +8.1 ps | as above |
+| Layout of every unit at 320 MHz | `make pnr` | 19 of 19 routed, 0 DRC, worst setup +267.8 ps, worst hold +3.5 ps, in 33 minutes | every net routed, no DRC, no negative slack at WC and BC |
+| Layout of `anm_os` at full size | `make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` | 442,932 cells, 0 DRC, worst setup +651.2 ps, worst hold +8.1 ps (release 2.0.2 RTL) | as above |
 | Equivalence of each routed netlist with its RTL | `make pnr` | 19 of 19 proved | proved |
-| CFAR block synthesis at 3,125 ps | `make synth` | +76.3 ps, 959,038 cells | no negative slack |
+| CFAR block synthesis at 3,125 ps | `make synth` | +25.4 ps, 962,699 cells | no negative slack |
 | Angle block synthesis at 3,125 ps | `make synth-angle` | +244.5 ps, 199,795 cells | no negative slack |
 | Synthesized netlists from unknown state | `make gate`, `make gate-angle` | ca_one_look and grid_32x2 pass, every control output known after reset | pass |
-| CI on two cores | `.ci/run` (`make ci`) | 66 min 27 s | aim of half an hour (known issue) |
+| CI on two cores | `.ci/run` (`make ci`) | 80 min 43 s | aim of half an hour (known issue) |
 
 No known issue corrupts data or hangs either block. The missed target, the CI
 time and the limits of the proofs and tests are in `doc/known_issues.rst`.
