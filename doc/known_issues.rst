@@ -246,3 +246,9 @@ report it as a known issue rather than a failure. That file holds one test,
    * - The planted-fault and hold-fault scripts work in ``build/`` whatever
        ``BUILD_DIR`` says, so two of their runs cannot share one clone
      - Each release run of them uses a clone of its own
+   * - The one-off equivalence check of ``anm_os`` against release 2.0.2 is
+       proved at ``MAX_TR=4`` only. At full size 418 of 182,265 pairs are
+       undecided
+     - Their induction step did not end within an hour. The changes (three
+       duplicate registers merged and one register renamed) do not depend on
+       ``MAX_TR``, and every test of the unit and the block passes as before

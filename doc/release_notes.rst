@@ -7,6 +7,195 @@ figures of the current release are in the README's measured results, and how
 they were run is on the sign-off page (``doc/signoff.rst``).
 
 
+Release 2.0.3
+=============
+
+This release changes no logic. The README is now short, with the blocks, their
+features, the build and one table of measured results. The release history has
+moved to this page, the layout by unit and the details of the release runs to
+the sign-off page (``doc/signoff.rst``), and the known issues to a page of
+their own (``doc/known_issues.rst``). Every RTL module now opens with its
+purpose and operation in at most four sentences, and a small module, checker,
+testbench, script or make fragment with one line. What the longer headers
+said is next to the code it explains, or was already in the architecture
+pages. A few names were changed as the house style asks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Name change
+   * - ``anm_os_sort``
+     - ``STAGES`` defaults to 5, the value that ``anm_os`` passes
+   * - ``anm_os``
+     - ``rank_reg`` is gone, and the shared step valid reads
+       ``look_rank_reg[0]``. ``train_end_reg`` and ``guard_end_reg`` are gone
+       too, because ``arm_max_reg`` and ``lag_in_age_reg`` always hold the same
+       values, and the selects read those. ``blank_count`` is now
+       ``blank_count_reg``
+   * - ``anm_os_arms``
+     - ``SLOT_W`` defaults to ``ANM_POWER_W``, the width its instance passes
+   * - ``anm_rowbuf``
+     - ``s1_lead_odd_reg`` is gone, and its readers take ``s1_lead_col_reg[0]``,
+       which always holds the same bit
+   * - ``anm_cmap_update``
+     - The ports are named for their use: ``update_cut`` and ``update_word``
+       (was ``word``) feed the update, ``test_cut`` (was ``cut``) and
+       ``test_word`` the clutter tests. The wire in ``anm_cmap`` and the
+       checker's ports follow
+   * - ``anm_dres``, ``anm_dres_store``
+     - The localparam ``WORD`` is now ``WORD_W``
+   * - ``anm_decide``, ``anm_mulcmp``, ``anm_ctl``, ``anm_regs``,
+       ``anm_axi_split`` and the angle block
+     - Literal widths and defaults are written with the named width of the
+       same value (for example ``ANM_PIDX_W``, ``ANM_NLOOK_W``, ``ANM_LOOK_W``,
+       ``ANM_APB_ADDR_W``, ``ANM_CELL_BEATS``, ``ANM_APB_STRB_W``,
+       ``ANG_COEF_W`` and ``ANG_LOG2_W``)
+   * - Checkers and proof harnesses
+     - Registers take the ``_reg`` suffix (the os hold checker's previous
+       values, the os and winsum harnesses' job fields)
+
+The scan for the same kinds of names left these alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Name
+     - Reason
+   * - ``sh_wr_addr`` is ``[8:0]`` in ``anm_cfar`` and ``anm_ctl`` and
+       ``ANM_PIDX_W`` wide in ``anm_decide``
+     - The same width. It was found after the layout of this release had
+       started, and it is left for the next change of those files
+   * - Job field widths (Tr, Gr, Td), the window tag and age widths of
+       ``anm_os`` (7), ``T_W`` (5), the AXI attribute widths, the 32-bit
+       watchdog and record words, and the map pitch shift (11)
+     - No define has that meaning
+   * - ``11'd1`` in ``anm_os`` (row M24), ``{29'd0, job_looks}`` in
+       ``anm_decide`` and ``anm_winsum`` (M26, M80) and ``{5'd0, ...}`` in
+       ``anm_winsum_arm`` (M17)
+     - Planted-fault lines, which keep their text
+   * - Memories and register arrays without the suffix (``jobq_mem``,
+       ``jobq_tail_mem``, ``resq_mem``, the FIFO and RAM wrapper arrays)
+     - Memories, named as such
+   * - Unit outputs driven straight from registers (``ws_*``, ``dc_*``)
+     - Port names of the units, used across the top and the documents
+   * - Copies kept on purpose (``weight_a_local_reg`` in ``anm_decide_est``,
+       the twiddle copies of ``anm_angle_fft_stage``, the read copies of
+       ``anm_angle_cal_grid``, the threshold copies of
+       ``anm_angle_peak_finish``, the size copies of
+       ``anm_angle_peak_search``)
+     - Fanout and timing copies, marked to be kept
+   * - ``q_reg`` of ``anm_dres_fold``, and the look and fold counts registered
+       in both ``anm_dres`` and ``anm_dres_fold``
+     - ``q_reg`` is derived from ``doppler_reg`` rather than equal to it, and
+       merging the counts would change the ports
+   * - ``init_multiply`` and ``init_add_base`` in ``anm_ctl``, and the two
+       ports ``ctl_unwinding`` and ``unwind``, which carry one value
+     - Wires, not registers, and the ports are wired into the register file
+       and the checkers
+   * - Defaults that the instances set to different values (the select,
+       window and split of ``anm_os``, ``anm_winsum_delay``, ``anm_mulcmp``,
+       ``anm_fifo``, the RAM wrappers and ``anm_axi_split``)
+     - No one value is in use
+   * - The checkers' own model state (``anm_cmap_chk``, ``anm_dres_chk``)
+     - State of the checker's model, not of the design
+
+Every RTL file whose text changed other than in comments was checked against
+release 2.0.2 with a one-off equivalence check in Yosys, which is not one of
+the project's targets. The check reads the 2.0.2 and 2.0.3 RTL of the unit
+that holds the file, at full size and flattened, with the RAM macros as black
+boxes. ``equiv_make`` pairs the signals by name, and ``equiv_struct``,
+``equiv_simple`` and ``equiv_induct`` prove every pair equal. The same check
+failed, as it should, on two changed copies (two inputs of a multiplexer in
+the top swapped, and a reset value in the clutter update changed).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 24 30
+
+   * - Files changed other than in comments
+     - Checked as
+     - Pairs proved equal
+   * - ``anm_angle.v``, ``anm_angle_cal.v``, ``anm_angle_cal_channel.v``,
+       ``anm_angle_ctl.v``, ``anm_angle_fft.v``, ``anm_angle_fft_reorder.v``,
+       ``anm_angle_regs.v``
+     - ``anm_angle``, the whole block
+     - 85,634 of 85,634
+   * - ``anm_axi_split.v``
+     - ``anm_axi_rd``, ``anm_axi_wr``
+     - 9,183 and 13,669, all
+   * - ``anm_cmap.v``, ``anm_cmap_update.v``
+     - ``anm_cmap``
+     - 18,896 of 18,896
+   * - ``anm_ctl.v``
+     - ``anm_ctl``
+     - 2,501 of 2,501
+   * - ``anm_decide.v``, ``anm_mulcmp.v``
+     - ``anm_decide``
+     - 35,392 of 35,392
+   * - ``anm_dres.v``, ``anm_dres_store.v``
+     - ``anm_dres``
+     - 26,508 of 26,508
+   * - ``anm_regs.v``
+     - ``anm_regs``
+     - 13,130 of 13,130
+   * - ``anm_rowbuf.v``
+     - ``anm_rowbuf``
+     - 21,430 of 21,430
+   * - ``anm_os.v``, ``anm_os_arms.v``, ``anm_os_sort.v``
+     - ``anm_os``, as described below
+     - 110,291 of 110,291 at ``MAX_TR=4``, 181,847 of 182,265 at full size
+   * - ``anm_cfar.v`` and ``anm_angle.v`` (comments only in the first)
+     - Each top with its units as black boxes
+     - 11,768 and 3,118, all
+
+The units whose files changed in comments alone were checked the same way
+(``anm_winsum`` 64,614 pairs, ``anm_peak`` 15,076, ``anm_intf`` 10,839,
+``anm_gather`` 4,457 and ``anm_integ`` 2,968, all proved).
+
+``rank_reg`` and ``look_rank_reg[0]`` of ``anm_os`` hold the same value in the
+block, but not in the unit alone. A job word with L = 0 at ``job_clear``
+loads ``rank_reg`` with 1 and ``look_rank_reg[0]`` with 0. The sequencer
+refuses L = 0 in its configuration check and ends such a job before any scan
+step, so ``sc_valid`` never meets it and the block behaves as before. We
+therefore compare release 2.0.3 with the 2.0.2 RTL of ``anm_os`` in which the
+one line ``s1_valid_reg <= sc_valid & rank_reg;`` reads ``look_rank_reg[0]``.
+The check also names ``arm_max_reg``, ``lag_in_age_reg`` and
+``blank_count_reg`` of release 2.0.3 as ``train_end_reg``, ``guard_end_reg``
+and ``blank_count``, so that induction can pair the registers that were
+merged or renamed. At ``MAX_TR=4``, the size that ``make pnr`` lays out, all
+110,291 pairs are proved, in 26 minutes. At full size ``equiv_simple`` proves
+181,847 of the 182,265 pairs. The other 418 are the merged and renamed
+registers and the ranks and counts that read them, the same pairs that need
+induction at ``MAX_TR=4``. The whole check timed out after an hour, and the
+induction on their cone alone had not ended after 30 minutes, so the full-size
+check is undecided and stands in the known issues.
+
+The planted-fault and hold-fault rows moved with their lines (68 of the 95
+planted-fault rows, 15 of the 25 hold rows and 7 of the 38 coverage
+exclusions), and none left the tables. M46 and M50 keep their lines with the
+new port and register names in their text. Hold row H19 removed the enable
+on ``rank_reg <= job_rank;``, a line that is gone, so it now removes the same
+enable where it is read (``s1_valid_reg <= sc_valid;`` in place of
+``s1_valid_reg <= sc_valid & look_rank_reg[0];``), and ``ca_one_look`` still
+catches it with the row's message.
+
+For this release ``make pnr`` ran once on the final tree, 33 minutes for all
+19 units, both syntheses and both gate-level runs. ``make ci`` ran from a
+clean clone on two cores, and ``make hold-faults``, ``make test-full``,
+``make test-full-frame``, ``make random-long``, ``make test-angle-top-all``
+and the release case ``dir_wide_os2d_full`` ran on the final RTL. Every unit
+laid out as before, with ``anm_os`` a little different because it lost its
+duplicate registers. The full synthesis of the CFAR block gave 962,699 cells
+and +25.4 ps (``anm_winsum`` lead-sum pipeline) against 959,038 cells and
++76.3 ps for release 2.0.2, with the same logic. The full-size layout of
+``anm_os``, ``make random-angle-long``, ``make test-angle-throughput-full``
+and ``make targets-angle-full`` were not run again, because the logic did not
+change.
+
+
 Release 2.0.2
 =============
 
