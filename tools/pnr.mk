@@ -77,7 +77,7 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 		out=$(pnr_unit_dir)/synth stages=$(pnr_unit_dir)/eq/in/stages \
 		threads=$(PNR_CORES) $(addprefix param=,$(PNR_PARAMS_$*)) \
 		> $(pnr_unit_dir)/synth/synth.log 2>&1
-	$(PYTHON) tools/synth_report.py --period $(SYNTH_PERIOD_PS) $(pnr_unit_dir)/synth
+	$(PYTHON) tools/synth_report.py --require-met --period $(SYNTH_PERIOD_PS) $(pnr_unit_dir)/synth
 	$(SYNTH) ref --top $* $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
 		-I rtl --ignore-assertions $(addprefix -G ,$(PNR_PARAMS_$*)) \
 		-o $(pnr_unit_dir)/eq/in/ref.v --findings $(pnr_unit_dir)/eq/in/ref.findings \

@@ -27,7 +27,7 @@ $(SYNTH_TARGETS): export TMPDIR := /tmp
 synth_run = { test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; } && rm -rf $(3) && mkdir -p $(3) && \
 	$(SYNTH) tools/synth.tcl top=$(1) files=$(call synth_files,$(1)) sdc=$(2) out=$(3) \
 		threads=$(SYNTH_THREADS) $(addprefix param=,$(4)) 2>&1 | tee $(3)/synth.log && \
-	$(PYTHON) tools/synth_report.py --period $(SYNTH_PERIOD_PS) $(3)
+	$(PYTHON) tools/synth_report.py --require-met --period $(SYNTH_PERIOD_PS) $(3)
 
 .PHONY: $(SYNTH_TARGETS) synth-report
 
@@ -49,7 +49,7 @@ synth-units:
 	@for unit in $(SYNTH_UNITS); do \
 		$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$$unit > /dev/null 2>&1 || true; \
 	done
-	$(PYTHON) tools/synth_report.py --period $(SYNTH_PERIOD_PS) $(addprefix $(SYNTH_DIR)/,$(SYNTH_UNITS))
+	$(PYTHON) tools/synth_report.py --require-met --period $(SYNTH_PERIOD_PS) $(addprefix $(SYNTH_DIR)/,$(SYNTH_UNITS))
 
 synth-report:
-	$(PYTHON) tools/synth_report.py --period $(SYNTH_PERIOD_PS) $(sort $(wildcard $(SYNTH_DIR)/anm_*))
+	$(PYTHON) tools/synth_report.py --require-met --period $(SYNTH_PERIOD_PS) $(sort $(wildcard $(SYNTH_DIR)/anm_*))

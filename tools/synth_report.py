@@ -99,7 +99,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folders", nargs="+", type=Path, help="one output folder per unit")
     parser.add_argument("--period", type=float, default=3125.0, help="expected clock period in ps")
-    parser.add_argument("--require-met", action="store_true", help="fail on negative slack")
+    parser.add_argument("--require-met", action="store_true",
+                        help="fail on negative slack, a negative estimate or a clock out of reach")
     args = parser.parse_args()
 
     status = 0
@@ -116,8 +117,17 @@ def main():
 
         note = " (clock out of reach: other paths were not built for it)" if out_of_reach else ""
         print(f"{unit} area={area} slack={slack} estimate={estimate} from={start} to={end}{note}")
-        if args.require_met and float(slack) < 0:
-            status = 1
+        if args.require_met:
+            misses = []
+            if float(slack) < 0:
+                misses.append(f"slack {slack} ps")
+            if float(estimate) < 0:
+                misses.append(f"estimate {estimate} ps")
+            if out_of_reach:
+                misses.append("clock out of reach")
+            if misses:
+                print(f"{unit} fails the {args.period:g} ps clock: {', '.join(misses)}")
+                status = 1
     return status
 
 
