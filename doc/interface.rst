@@ -825,8 +825,8 @@ Zs is still the sum of all the training words. The SNR is
 ``SNR = 10*log10((Ps/Lp) / (Zs/Ns))`` dB
 
 and the field is ``round(256*SNR)`` saturated to -32768 to 32767. It may differ
-from the double-precision value by at most 2 LSB. When Ps = 0 the field is
-``0x8000`` and CUT_ZERO is set. Otherwise, when Zs = 0 the field is ``0x7FFF`` and
+from 256*SNR computed in double precision by at most 2 LSB. When Ps = 0 the
+field is ``0x8000`` and CUT_ZERO is set. Otherwise, when Zs = 0 the field is ``0x7FFF`` and
 NOISE_ZERO is set. When both are 0 both flags are set and the field is
 ``0x8000``. NPART is Lp.
 
@@ -1051,7 +1051,8 @@ The circular distance of two positions x and y is
 when some h with 1 <= h <= 2M has ``dist(K_l(h), 0) <= τ*2^12`` (that is,
 2*tau) for every look l = 1 to min(L, 4)-1. Then hypotheses m and m+h lie
 within 2*tau of each other in every other look and cannot be told apart.
-SALIAS is never set with L < 2, which SLOOKS reports. For
+SALIAS is never set with L < 2, which SLOOKS reports. With D = 0 every position
+is 0, so SALIAS is set when M >= 1. For
 example, with rho[1] = 9/8 and D = 256, S_1 = 32 bins and K_1(8) = 0, so a
 two-look job with M = 4 or more fails. With M = 3 the closest hypotheses are
 32 bins apart in look 1, so the job passes at any tau. The check runs with every SMODE job, so a stagger job reaches its
@@ -1259,15 +1260,17 @@ Unwinding
 ---------
 
 An error response, a ``CTRL.ABORT`` or a watchdog expiry starts unwinding of the
-running job, and ``STATUS.UNWINDING`` rises. From then on the block issues no
-new read burst. It takes and drops all outstanding read beats, completes every
-write burst whose AW it has presented, and takes all write responses. It issues
-no other write, so data held for a burst whose AW was not yet presented is
-dropped. When nothing is outstanding the job ends. The first cause
-decides the status (BUS, ABORTED or TIMEOUT). Later causes change neither the
-status nor the error capture, except that an ABORT always empties the job queue
-and a later error is still captured if it is the first of the job. The watchdog
-stops counting once unwinding has begun.
+running job, and ``STATUS.UNWINDING`` rises. The block may still present a new
+AR or AW burst in the two cycles after the cause (the error response, the ABORT
+write or the watchdog expiry), and no new burst later. It takes and drops all
+outstanding read beats, completes every write burst whose AW it has presented,
+and takes all write responses. It issues no other write, so data held for a
+burst whose AW was not yet presented is dropped. When nothing is outstanding the
+job ends. The first cause decides the status (BUS, ABORTED or TIMEOUT). An ABORT
+written in the cycle of an error response comes first. Later causes change
+neither the status nor the error capture, except that an ABORT always empties
+the job queue and a later error is still captured if it is the first of the job.
+The watchdog stops counting once unwinding has begun.
 
 A peer that never answers keeps a job from ending, and only a reset of the block
 together with the peer recovers it. Given a peer that answers each transaction
@@ -1293,10 +1296,14 @@ TIMEOUT     Cycle B + Δ + 3
 DONE        Cycle T\ :sub:`done`, given below
 ==========  ==================================================================
 
-Δ is the drain time, the cycles from the start of unwinding until every AXI
-transaction of the job has completed and the units have stopped, and never less
-than 4. It grows with the peer's read and write latency and with the beats
-still to be moved.
+Δ is the drain time. It is the larger of 98 and c - t - 1, where c is the cycle
+in which the last AXI transaction of the job completes (its last read beat or
+its last write response is taken), if the job issued any, and t = B for
+TIMEOUT. So the job ends by the later of cycles t + 101 and c + 2. The 98
+cycles are needed because the gather unit still feeds the data of the snapshot
+and record writes that it has handed over, which the writer drops. That is at
+most four snapshots and a record (97 beats) at one beat a cycle. Δ grows with
+the peer's read and write latency and with the beats still to be moved.
 
 A job that nothing stops ends DONE by cycle
 
@@ -1311,14 +1318,20 @@ with these terms:
 * N\ :sub:`cube` = D (n\ :sub:`0` + ... + n\ :sub:`L-1`) counts the cube read runs,
   where n\ :sub:`l` is 1 for a look with RSTRIDE = 768 and R otherwise. 2WL
   counts the read-back runs.
-* C is the longest time a read run waits before the read path takes it. The
-  read path takes a run once it has buffer space, so C grows with the cube
-  data still in flight.
-* A is the longest gap between two map row write responses while one is still
-  owed. The read-back waits for the first L min(2W, D) of them.
-* E is the time from the acceptance of the last read-back run until the scan,
-  the gather, the clutter map and every AXI transaction of the job have
-  finished.
+* C + 1 is the longest time from the presentation of one ARID 0 run to that of
+  the next. A run is presented in the cycle in which the AR of its first burst
+  is first offered. The first run is counted from cycle 4 + T\ :sub:`copy`, and a
+  read-back run from the later of the previous run and the write response of
+  the last map row it waits for (see `Fill order`_). A burst is offered only
+  when the read buffer has room for it, so C grows with the cube data still in
+  flight.
+* A is the longest stretch of cycles in which a map row is owed and no map row
+  write response arrives. A row is owed from the presentation of its cube run
+  until the write response of its last burst. The read-back waits for the
+  first L min(2W, D) of these responses.
+* E is the time from the presentation of the last read-back run until the job
+  ends. It covers the scan, the gather, the clutter map and every AXI
+  transaction still to finish.
 
 With the clutter map on, its reads and writes enter the bound through C, A and
 E. A row scan waits for clutter words and for room to stage the updated words,
@@ -1329,7 +1342,9 @@ tested, written and acknowledged within E. The formula is unchanged.
 With IMODE not Off the read-back runs of pass 2 replace the 2WL of the
 formula by (D+2W)L, the acks awaited before pass 2 are all LD of pass 1, and
 the column tests end within T\ :sub:`test` = LR + 26 cycles of the last word
-of pass 1:
+of pass 1. C counts the first read-back run of pass 2 from T\ :sub:`test` cycles
+after the later of the previous run and the last map row write response of
+pass 1:
 
   T\ :sub:`done` = 4 + T\ :sub:`copy` + (C+1)(N\ :sub:`cube` + (D+2W)L) +
   (A+1) L D + T\ :sub:`test` + E + 3
@@ -1345,16 +1360,28 @@ room for a record.
 With B >= T\ :sub:`done` the watchdog never fires before the frame completes.
 With a smaller budget the job may end TIMEOUT instead, within B + Δ + 3.
 
-As an example, take two packed looks, R = 4, D = 3, W = 1 and no pooling, with
-C = 2, A = 4 and E = 4. Then T\ :sub:`copy` = 131, N\ :sub:`cube` = 6, the read
-runs take 3 x 10 = 30 cycles and the acks 5 x 2 x 2 = 20, so the job ends DONE
-by cycle 4 + 131 + 30 + 20 + 4 + 3 = 192. With B = 1,000,000 and Δ = 500 a
-stalled job of any size ends TIMEOUT by cycle 1,000,503.
+As an example, take two packed looks, R = 4, D = 3, W = 1 and no pooling, a
+frame with no detections and a peer that answers reads and writes after one
+cycle with no stalls. Then T\ :sub:`copy` = 131 and N\ :sub:`cube` = 6, so there
+are ten runs of which the six cube runs have 96 beats each. The first run is
+presented in cycle 138. The read buffer takes the first two runs and part of
+the third at once. After that each cube run waits until the integration has
+drained 96 beats, so runs are presented up to 96 cycles apart and C = 95. The
+first map row write response arrives in cycle 250, after 112 cycles in which
+its row was owed, and no later stretch is longer, so A = 112. The last
+read-back run is presented in cycle 545 and the job ends in cycle 802, so
+E = 257. The read runs take 96 x 10 = 960 cycles and the acks
+113 x 2 x 2 = 452, so the job ends DONE by cycle
+4 + 131 + 960 + 452 + 257 + 3 = 1,807. The bound is loose because every run is
+charged C + 1, the one-beat read-back runs as well. With B = 1,000,000 and
+Δ = 500 a stalled job of any size ends TIMEOUT by cycle 1,000,503.
 
-``make formal`` proves these bounds for the sequencer at R <= 4 and D <= 3 with
-C = 2, A = 4, E = 4 and Δ = 4, with the copy lengths cut to 32 and 64 entries,
-in blanking jobs with column tests that end within T\ :sub:`test` of the last
-map row ack of pass 1, which follows the last word.
+``make formal`` proves these bounds for the sequencer alone at R <= 4 and
+D <= 3, with the copy lengths cut to 32 and 64 entries. There C, A, E and Δ are
+the waits that the sequencer sees from the units rather than times at the
+ports (2, 4, 4 and 4 cycles), and blanking jobs have column tests that end
+within T\ :sub:`test` of the last map row ack of pass 1, which follows the
+last word.
 
 Queue halt and abort
 --------------------
@@ -1389,7 +1416,7 @@ Where requests meet
    * - A job finishing into a full result queue
      - Cannot happen, because a job starts only with its entry reserved
    * - ABORT at job start (checks or table copy)
-     - The job ends ABORTED and no AXI transaction is issued after the abort
+     - The job ends ABORTED and no AXI transaction is issued after the abort. An ABORT written in the cycle before the end cycle of a job that fails its checks, or later, leaves it CONFIG.
    * - ABORT with no running job
      - The job queue is emptied. No result, no interrupt.
    * - ABORT and PUSH in one write
@@ -1408,6 +1435,8 @@ Where requests meet
      - Cannot happen, the watchdog stops when unwinding begins
    * - Watchdog expiry in the cycle the frame completes
      - Order free: DONE, or TIMEOUT with its cause raised
+   * - ABORT after the job's last write response
+     - Order free: DONE, or ABORTED
    * - An error response to the last record write
      - The job ends BUS
    * - An error response to a clutter map read or write
