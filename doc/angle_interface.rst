@@ -642,6 +642,8 @@ Where requests meet
      - The read error is captured
    * - Watchdog expiry in the cycle the last write response arrives
      - Order free: DONE, or TIMEOUT with its cause raised
+   * - ABORT after the last angle record's write response
+     - Order free: DONE, or ABORTED
    * - An error response to the last angle record write
      - The job ends BUS and RESULT_RECORDS is J-1
    * - A record whose looks are all masked or blanked
