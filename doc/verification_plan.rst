@@ -101,6 +101,15 @@ Each row names the cases, unit tests, proofs and cover points that exercise a
 feature of the interface specification. Every case also runs every checker in
 ``rtl/checkers`` (port protocols, handshakes, queues and unit invariants).
 
+Apart from the reset checks themselves, the checkers hold every property off at
+a clock edge in reset, and take ``rst_n`` as sampled at that edge
+(``disable iff (!$sampled(rst_n))``). A plain ``disable iff (!rst_n)`` reads the
+reset after the edge, so the simulator would start attempts on the edge that
+releases a one-cycle reset, with the state from before it. A property that
+looks back n edges with ``$past``, ``$rose``, ``$fell`` or ``$stable`` also
+waits until those n edges are out of reset, through ``$past(rst_n)`` or a count
+of the edges since reset.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 32 14 14 22

@@ -51,50 +51,52 @@ module anm_angle_cal_chk (
   // Handshakes. unwind drops every transfer on both sides, so the rules
   // pause while it is high.
   a_cd_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
     cd_valid && !cd_ready |=> cd_valid && $stable(
       {cd_looks, cd_doppler, cd_doff, cd_fold}
   ))
   else $error("angle_cal: cd descriptor dropped or changed before cd_ready");
 
   a_cd_looks :
-  assert property (@(posedge clk) disable iff (!rst_n) cd_fire |-> cd_looks != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cd_fire |-> cd_looks != '0)
   else $error("angle_cal: descriptor with no look");
 
   a_snap_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
     snap_valid && !snap_ready |=> snap_valid && $stable(
       {snap_last, snap_data}
   ))
   else $error("angle_cal: snapshot beat dropped or changed before snap_ready");
 
   a_look_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
     look_valid && !look_ready |=> look_valid && $stable(
       {look_buf, look_last}
   ))
   else $error("angle_cal: look offer dropped or changed before look_ready");
 
   a_look_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({look_valid, idle}))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !$isunknown({look_valid, idle}))
   else $error("angle_cal: look_valid or idle unknown");
 
   a_unwind_accepts :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind |-> cd_ready && snap_ready && !look_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      unwind |-> cd_ready && snap_ready && !look_valid)
   else $error("angle_cal: unwind must accept every input and offer no look");
 
   // unwind drops everything in its first cycle
   a_unwind_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind && $past(unwind) |-> idle)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      unwind && $past(rst_n) && $past(unwind) |-> idle)
   else $error("angle_cal: not idle in the second cycle of unwind");
 
   // Table reads
   a_reads_together :
-  assert property (@(posedge clk) disable iff (!rst_n) cal_chan_en == cal_coef_en)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cal_chan_en == cal_coef_en)
   else $error("angle_cal: channel and coefficient reads apart");
 
   a_read_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     cal_chan_en |-> cal_chan_index < `ANG_CHANNELS && cal_coef_index < `ANG_COEFS)
   else $error("angle_cal: table index out of range");
 
@@ -112,15 +114,18 @@ module anm_angle_cal_chk (
   end
 
   a_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) (buf_write & fft_owns_reg) == 2'b00)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (buf_write & fft_owns_reg) == 2'b00)
   else $error("angle_cal: write to a buffer the transform owns");
 
   a_offer_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) look_valid |-> !fft_owns_reg[look_buf])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      look_valid |-> !fft_owns_reg[look_buf])
   else $error("angle_cal: look offered in a buffer the transform owns");
 
   a_free_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_free |-> fft_owns_reg[buf_free_id])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      buf_free |-> fft_owns_reg[buf_free_id])
   else $error("angle_cal: buf_free for a buffer the transform does not own");
 
   // Buffer fill: a look start clears the buffer, its 192 channels are issued
@@ -154,25 +159,27 @@ module anm_angle_cal_chk (
   wire [1:0] clear_now = {look_start && clear_buf, look_start && !clear_buf};
 
   a_clear_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     look_start |-> !fft_owns_reg[clear_buf] && !filling_reg[clear_buf] && !filled_reg[clear_buf])
   else $error("angle_cal: look started in a buffer that is not free");
 
   a_write_filling :
-  assert property (@(posedge clk) disable iff (!rst_n) (buf_write & ~filling_reg & ~clear_now) == 2'b00)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (buf_write & ~filling_reg & ~clear_now) == 2'b00)
   else $error("angle_cal: write to a buffer outside its fill");
 
   a_fill_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     grid_done |-> filling_reg[grid_done_buf] && issued_reg[grid_done_buf] == 8'(CHANNELS))
   else $error("angle_cal: grid complete without all 192 channels of its look");
 
   a_offer_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) look_valid |-> filled_reg[look_buf])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      look_valid |-> filled_reg[look_buf])
   else $error("angle_cal: look offered in a buffer not filled since its release");
 
   a_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) gr_en |-> fft_owns_reg[gr_buf])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) gr_en |-> fft_owns_reg[gr_buf])
   else $error("angle_cal: grid read of a buffer the transform does not own");
 
   // Looks per descriptor: popcount(cd_looks) looks, the last with look_last
@@ -206,15 +213,17 @@ module anm_angle_cal_chk (
   end
 
   a_desc_room :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) cd_fire |-> count_reg < COUNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
+      cd_fire |-> count_reg < COUNT_W'(DEPTH))
   else $error("angle_cal: more descriptors in the unit than the checker tracks");
 
   a_look_desc :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) look_fire |-> count_reg != 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
+      look_fire |-> count_reg != 0)
   else $error("angle_cal: look offered with no descriptor");
 
   a_look_last :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
     look_fire && count_reg != 0 |-> look_last == (offered_reg + 3'd1 == want_reg[head_reg]))
   else $error("angle_cal: look_last not on the last look of the descriptor");
 
@@ -230,7 +239,7 @@ module anm_angle_cal_chk (
   end
 
   a_snap_last :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
     snap_fire |-> snap_last == (beat_reg == 5'(BEATS - 1)))
   else $error("angle_cal: snap_last not on the 24th beat of a look");
 

@@ -77,26 +77,28 @@ module anm_angle_chk (
   else $error("APB PREADY high in reset");
 
   a_apb_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_apb_penable |-> s_apb_psel)
   else $error("APB PENABLE without PSEL");
 
   a_apb_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access && $stable(request))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      setup |=> access && $stable(request))
   else $error("APB setup phase not followed by its access phase");
 
   a_apb_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       access && !s_apb_pready |=> access && $stable(
       request
   ))
   else $error("APB access phase changed while waiting");
 
   a_apb_known :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> !$isunknown(s_apb_pready))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      access |-> !$isunknown(s_apb_pready))
   else $error("APB PREADY unknown in an access phase");
 
   a_apb_response :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) done |-> !$isunknown(
       s_apb_pslverr
   ) && (s_apb_pwrite || !$isunknown(
       s_apb_prdata
@@ -104,7 +106,7 @@ module anm_angle_chk (
   else $error("APB response unknown at PREADY");
 
   a_apb_error_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       done && s_apb_pslverr && !s_apb_pwrite |-> s_apb_prdata == '0)
   else
     $error(
@@ -112,7 +114,7 @@ module anm_angle_chk (
     );
 
   a_apb_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       access |-> wait_cycles <= (table_access ? TABLE_WAITS : 0))
   else $error("APB access to %04h waited %0d cycles", $sampled(s_apb_paddr), $sampled(wait_cycles));
 
@@ -151,34 +153,34 @@ module anm_angle_chk (
   else $error("AXI valid or ready high in reset");
 
   a_axi_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !$isunknown(
       {m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_rready, m_axi_bready}
   ))
   else $error("AXI valid or ready unknown");
 
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       aw_payload
   ))
   else $error("AW dropped or changed before AWREADY");
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       w_payload
   ))
   else $error("W dropped or changed before WREADY");
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       ar_payload
   ))
   else $error("AR dropped or changed before ARREADY");
 
   a_aw_form :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_awvalid |->
       m_axi_awid == '0 && m_axi_awlen == '0 && m_axi_awsize == `ANM_AXI_SIZE_32B &&
         m_axi_awburst == `ANM_AXI_BURST_INCR && m_axi_awcache == CACHE &&
         m_axi_awprot == 3'b000 && m_axi_awaddr[4:0] == 5'd0)
@@ -197,12 +199,12 @@ module anm_angle_chk (
     );
 
   a_w_form :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_wvalid |->
       m_axi_wlast && m_axi_wstrb == {`ANM_STRB_W{1'b1}})
   else $error("W beat without WLAST or with a partial strobe");
 
   a_ar_form :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_arvalid |->
       (m_axi_arid == `ANM_ARID_CUBE || m_axi_arid == `ANM_ARID_SNAP) &&
         int'(m_axi_arlen) < MAX_READ_BEATS && m_axi_arsize == `ANM_AXI_SIZE_32B &&
         m_axi_arburst == `ANM_AXI_BURST_INCR && m_axi_arcache == CACHE &&
@@ -223,11 +225,12 @@ module anm_angle_chk (
     );
 
   a_aw_page :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> aw_end <= `ANM_PAGE_BYTES)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      m_axi_awvalid |-> aw_end <= `ANM_PAGE_BYTES)
   else $error("AW crosses 4 KB");
 
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       reads_open <= `ANM_MAX_OUTSTANDING && writes_open <= `ANM_MAX_OUTSTANDING)
   else $error("more than %0d bursts outstanding", `ANM_MAX_OUTSTANDING);
 

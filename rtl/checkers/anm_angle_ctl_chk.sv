@@ -148,32 +148,35 @@ module anm_angle_ctl_chk #(
 
   // Start and end
   a_start_head :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> head_valid && !job_open)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_start |-> head_valid && !job_open)
   else $error("job_start without head_valid or while a job runs");
 
   a_clear_start :
-  assert property (@(posedge clk) disable iff (!rst_n) job_clear == job_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_clear == job_start)
   else $error("job_clear is not the job_start pulse");
 
   a_cfg_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_cfg == head_job)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_start |-> job_cfg == head_job)
   else $error("job_cfg does not show the head job in the start cycle");
 
   a_cfg_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) job_open && !job_start |-> job_cfg == job_word)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_open && !job_start |-> job_cfg == job_word)
   else $error("job_cfg changed within the job");
 
   a_end_once :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> job_open && !job_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_end |-> job_open && !job_start)
   else $error("job_end without a running job");
 
   a_end_code :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_end |->
       end_code >= `ANG_CODE_DONE && end_code <= `ANG_CODE_ABORTED)
   else $error("job_end with code %0d", $sampled(end_code));
 
   a_code_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_end |-> end_code == '0 && end_cfg == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      !job_end |-> end_code == '0 && end_cfg == '0)
   else $error("end code or config bits outside job_end");
 
   // Config check: the channel entries in cycles 1 to 192, every bit on the
@@ -214,26 +217,27 @@ module anm_angle_ctl_chk #(
   end
 
   a_chk_reads :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       chk_en |-> job_open && ctl_checking && age >= 1 && age <= T_CHK && longint'(chk_index) == age - 1)
   else $error("channel entry %0d read in cycle %0d", $sampled(chk_index), $sampled(age));
 
   a_chk_all :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_open && !stopped && age >= 1 && age <= T_CHK |-> chk_en)
   else $error("channel entry read missing in cycle %0d", $sampled(age));
 
   a_checking :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_open && !stopped && !job_start |-> ctl_checking == (age >= 1 && age <= T_CHK + 2))
   else $error("CHECKING wrong in cycle %0d", $sampled(age));
 
   a_checking_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_checking |-> job_open && !ctl_unwinding)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      ctl_checking |-> job_open && !ctl_unwinding)
   else $error("CHECKING outside the check");
 
   a_config_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_open && !job_start && !stopped && age == T_CHK + 3 && expect_cfg != '0 |->
         job_end && end_code == `ANG_CODE_CONFIG && end_cfg == expect_cfg && end_records == '0)
   else
@@ -251,102 +255,95 @@ module anm_angle_ctl_chk #(
     );
 
   a_config_only_bad :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && end_code == `ANG_CODE_CONFIG |-> age == T_CHK + 3 && expect_cfg != '0 &&
         !cmd_seen && entries_read == `ANG_CHANNELS)
   else $error("CONFIG end that is late, unfounded or after a read command");
 
   a_bad_no_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_open && age > T_CHK + 2 && expect_cfg != '0 |-> !rd0_cmd_valid && !rd1_cmd_valid)
   else $error("read command in a job that fails its config check");
 
   a_no_cmd_check :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_open && age <= T_CHK + 3 |-> !rd0_cmd_valid && !rd1_cmd_valid && !pd_valid && !cd_valid)
   else $error("command or descriptor before the check ended");
 
   // Watchdog: expiry in cycle B+1 unless the job ended or stopped first
   a_wd_when :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       wd_expire |-> job_open && budget != 0 && age == longint'(budget) + 1 && !stopped)
   else $error("watchdog expired in cycle %0d with budget %0d", $sampled(age), $sampled(budget));
 
   a_wd_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_open && !job_start && !stopped && !job_end && budget != 0 &&
         age == longint'(budget) + 1 |-> wd_expire)
   else $error("watchdog did not expire in cycle B+1");
 
   // Stop causes: the first decides, the job unwinds and sends nothing more
   a_stop_unwinds :
-  assert property (@(posedge clk) disable iff (!rst_n) job_open && stopped && !job_end |-> unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_open && stopped && !job_end |-> unwind)
   else $error("job stopped and not unwinding");
 
   a_unwind_status :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_unwinding == unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ctl_unwinding == unwind)
   else $error("UNWINDING differs from unwind");
 
   a_unwind_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       unwind |-> !rd0_cmd_valid && !rd1_cmd_valid && !pd_valid && !cd_valid)
   else $error("command or descriptor while unwinding");
 
   a_cause_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && end_code != `ANG_CODE_CONFIG |->
         (stopped ? end_code == first_cause : end_code == `ANG_CODE_DONE))
   else $error("job ended %0d, first cause %0d", $sampled(end_code), $sampled(first_cause));
 
   a_end_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_end && end_code != `ANG_CODE_CONFIG |->
-        $past(
-      rd_idle && wr_idle && cal_idle && fft_idle && peak_idle
-  ))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && job_end && end_code != `ANG_CODE_CONFIG |->
+        $past(rd_idle && wr_idle && cal_idle && fft_idle && peak_idle))
   else $error("job ended with a unit or the AXI port busy");
 
   // No new burst on AR or AW once unwinding has begun
   a_unwind_no_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      unwind
-  ) && m_axi_arvalid |-> $past(
-      m_axi_arvalid
-  ))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && $past(unwind) && m_axi_arvalid |-> $past(m_axi_arvalid))
   else $error("new AR while unwinding");
 
   a_unwind_no_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      unwind
-  ) && m_axi_awvalid |-> $past(
-      m_axi_awvalid
-  ))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && $past(unwind) && m_axi_awvalid |-> $past(m_axi_awvalid))
   else $error("new AW while unwinding");
 
   // Handshakes of the sequencer outputs, except where a stop withdraws them
   a_rd0_held :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind)
       rd0_cmd_valid && !rd0_cmd_ready |=> rd0_cmd_valid && $stable(
       rd0_cmd_addr
   ) || unwind)
   else $error("record read withdrawn or changed before ready");
 
   a_rd1_held :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind)
       rd1_cmd_valid && !rd1_cmd_ready |=> rd1_cmd_valid && $stable(
       rd1_cmd_addr
   ) || unwind)
   else $error("snapshot read withdrawn or changed before ready");
 
   a_pd_held :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind)
       pd_valid && !pd_ready |=> (pd_valid && $stable(
       {pd_index, pd_looks, pd_cword0, pd_cword1}
   )) || unwind)
   else $error("peak descriptor withdrawn or changed before ready");
 
   a_cd_held :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind)
       cd_valid && !cd_ready |=> (cd_valid && $stable(
       {cd_looks, cd_doppler, cd_doff, cd_fold}
   )) || unwind)
@@ -435,40 +432,41 @@ module anm_angle_ctl_chk #(
   end
 
   a_rd0_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind) rd0_fire |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind) rd0_fire |->
       rd0_cmd_addr == 40'(longint'(f_rbase) + 32 * longint'(reads_issued)) &&
         rd0_cmd_beats == 1 && rd0_cmd_tag == '0 && reads_issued < int'(f_count))
   else $error("record read %0d at %h", $sampled(reads_issued), $sampled(rd0_cmd_addr));
 
   a_read_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_issued - acks_seen <= AHEAD_LIMIT)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      reads_issued - acks_seen <= AHEAD_LIMIT)
   else $error("records read more than %0d ahead of the acknowledged ones", AHEAD_LIMIT);
 
   a_taken_read :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind)
       cube_fire |-> records_taken < reads_issued)
   else $error("record beat taken with no read issued");
 
   a_pd_order :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind) pd_fire |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind) pd_fire |->
       pd_expect_looks.size() > 0 && int'(pd_index) == pd_sent &&
         pd_looks == pd_expect_looks[0] && {pd_cword1, pd_cword0} == pd_expect_words[0])
   else $error("peak descriptor %0d out of order or wrong", $sampled(pd_index));
 
   a_cd_order :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind) cd_fire |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind) cd_fire |->
       cd_expect_looks.size() > 0 && cd_looks == cd_expect_looks[0] &&
         {cd_fold, cd_doff, cd_doppler} == cd_expect_fields[0])
   else $error("cal descriptor out of order, wrong, or for an empty record");
 
   a_snap_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind) rd1_fire |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind) rd1_fire |->
       snap_expect.size() > 0 && rd1_cmd_addr == snap_expect[0] &&
         rd1_cmd_beats == `ANG_SNAP_BEATS)
   else $error("snapshot read at %h is not the next used look", $sampled(rd1_cmd_addr));
 
   a_pd_before_next :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind)
       cube_fire |-> pd_expect_looks.size() == 0 && cd_expect_looks.size() == 0)
   else $error("record taken before the previous record was dispatched");
 
@@ -487,12 +485,12 @@ module anm_angle_ctl_chk #(
   end
 
   a_records :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && end_code != `ANG_CODE_CONFIG |-> int'(end_records) == count_ok)
   else $error("RESULT_RECORDS %0d, %0d acknowledged", $sampled(end_records), $sampled(count_ok));
 
   a_done_all :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && end_code == `ANG_CODE_DONE |-> int'(end_records) == int'(f_count) &&
         reads_issued == int'(f_count) && pd_sent == int'(f_count))
   else $error("DONE with %0d of %0d records", $sampled(end_records), $sampled(f_count));
@@ -568,7 +566,7 @@ module anm_angle_ctl_chk #(
   endfunction
 
   a_done_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && end_code == `ANG_CODE_DONE |-> age <= done_bound(
       job_word, read_max, write_max
   ))
@@ -590,7 +588,7 @@ module anm_angle_ctl_chk #(
   assign drain = (read_max > write_max) ? read_max : write_max;
 
   a_unwind_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && stopped |-> age <= stop_age + ((drain > UNIT_DRAIN) ? drain : UNIT_DRAIN) + 3)
   else
     $error(

@@ -100,24 +100,27 @@ module anm_angle_fft_chk (
   end
 
   a_take_cal_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) look_take |-> !owned_reg[look_buf])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
+      look_take |-> !owned_reg[look_buf])
   else $error("fft: look offered in a buffer the fft still owns");
 
   a_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) gr_en |-> owned_reg[gr_buf])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
+      gr_en |-> owned_reg[gr_buf])
   else $error("fft: grid read of a buffer the fft does not own");
 
   a_read_in_grid :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
     gr_en |-> int'(gr_row) < ne && int'(gr_pair) < na / 2)
   else $error("fft: grid read outside the grid");
 
   a_free_owned :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) buf_free |-> owned_reg[buf_free_id])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
+      buf_free |-> owned_reg[buf_free_id])
   else $error("fft: buf_free of a buffer the fft does not own");
 
   a_idle_owns_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
     fft_idle |-> owned_reg == 2'b00 && !gr_en && !fo_valid)
   else $error("fft: idle while owning a buffer or offering data");
 
@@ -150,12 +153,12 @@ module anm_angle_fft_chk (
   end
 
   a_fo_bins :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind)
     fo_valid |-> int'(fo_az0) == a0 && int'(fo_el0) == e0 && int'(fo_az1) == a1 && int'(fo_el1) == e1)
   else $error("fft: transfer bins out of order");
 
   a_fo_last :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind)
     fo_valid |-> fo_last == (index_reg == look_size - 1))
   else $error("fft: fo_last not on the last transfer of the look");
 
@@ -172,62 +175,63 @@ module anm_angle_fft_chk (
   end
 
   a_fo_has_look :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind)
     fo_valid |-> look_queue.size() != 0)
   else $error("fft: output with no look taken");
 
   a_fo_look_order :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind)
     fo_valid && look_queue.size() != 0 |-> fo_look_last == look_queue[0])
   else $error("fft: fo_look_last is not that of the oldest look");
 
   // Unwind: no new output transfer, and idle within the bound once peak
   // takes the held transfer and cal hands over nothing more
   a_unwind_no_new_output :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) unwind && fo_valid |-> $past(
-      fo_valid && !fo_ready
-  ))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
+      $past(rst_n) && unwind && fo_valid |-> $past(fo_valid && !fo_ready))
   else $error("fft: new output transfer offered in unwind");
 
   a_unwind_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) unwind |-> !gr_en)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear) unwind |-> !gr_en)
   else $error("fft: grid read in unwind");
 
   a_unwind_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
     unwind [* 3] ##0 !look_take && fo_ready |=> fft_idle)
   else $error("fft: not idle three cycles into unwind");
 
   // The FIFO never overflows, so no credit is ever lost
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) fifo_push |-> fifo_room)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
+      fifo_push |-> fifo_room)
   else $error("fft: output FIFO push while full");
 
   // Transpose buffers: the azimuth pass never writes a buffer that is full
   // or that the elevation pass reads
   a_transpose_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind)
     tb_write |-> !tb_full[tb_write_buf])
   else $error("fft: transpose write into a full buffer");
 
   a_transpose_apart :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind)
     tb_write && tb_read |-> tb_write_buf != tb_read_buf)
   else $error("fft: transpose write and read in one buffer");
 
   // Back-to-back looks, stalls and unwinds with buffers held
   c_look_behind_look :
-  cover property (@(posedge clk) disable iff (!rst_n) look_take && gr_en);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) look_take && gr_en);
   c_overlap :
-  cover property (@(posedge clk) disable iff (!rst_n) tb_write && tb_read);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) tb_write && tb_read);
   c_fo_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) fo_valid && !fo_ready && !fifo_room);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      fo_valid && !fo_ready && !fifo_room);
   c_unwind_two_owned :
-  cover property (@(posedge clk) disable iff (!rst_n) unwind && owned_reg == 2'b11);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) unwind && owned_reg == 2'b11);
   c_unwind_held :
-  cover property (@(posedge clk) disable iff (!rst_n) unwind && fo_valid);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) unwind && fo_valid);
   c_clear_owned :
-  cover property (@(posedge clk) disable iff (!rst_n) job_clear && owned_reg != 2'b00);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) job_clear && owned_reg != 2'b00);
 
 endmodule
 

@@ -91,15 +91,15 @@ module anm_angle_peak_chk (
   wire data_take = gw_data_valid && gw_data_ready;
 
   a_inputs_open_in_unwind :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind |-> pd_ready && fo_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) unwind |-> pd_ready && fo_ready)
   else $error("angle peak refused an input while unwinding");
 
   a_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) gw_req_valid |-> gw_req_beats == 1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) gw_req_valid |-> gw_req_beats == 1)
   else $error("angle record request of %0d beats", gw_req_beats);
 
   a_result_room :
-  assert property (@(posedge clk) disable iff (!rst_n) result_push |-> result_room)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) result_push |-> result_room)
   else $error("angle peak result queue overflow");
 
   // Each request is followed by its beat before the next request
@@ -111,11 +111,13 @@ module anm_angle_peak_chk (
   end
 
   a_beat_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) gw_data_valid |-> beat_owed)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
+      gw_data_valid |-> beat_owed)
   else $error("angle record beat offered before its request");
 
   a_request_after_beat :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) gw_req_valid |-> !beat_owed)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
+      gw_req_valid |-> !beat_owed)
   else $error("angle record request before the previous beat");
 
   // Descriptors come in index order from 0, and every one of them gets one
@@ -169,23 +171,23 @@ module anm_angle_peak_chk (
   end
 
   a_pd_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind || unwound)
       pd_take |-> {1'b0, pd_index} == next_index)
   else $error("record descriptor %0d out of order, %0d expected", pd_index, next_index);
 
   a_request_has_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwound)
       req_take |-> pending_q.size() != 0)
   else $error("angle record request without a descriptor");
 
   a_request_address :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwound)
       req_take && pending_q.size() != 0 |->
           gw_req_addr == base + {{(`ANM_ADDR_W - `ANG_COUNT_W - 5) {1'b0}}, head.index, 5'd0})
   else $error("angle record %0d written at %h", head.index, gw_req_addr);
 
   a_record_fields :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwound)
       data_take && pending_q.size() != 0 |->
           gw_data[28:16] == head.index && gw_data[3:0] == head.looks &&
           gw_data[4] == (head.looks == '0) && gw_data[5] == (head.looks != '0) &&
@@ -195,17 +197,17 @@ module anm_angle_peak_chk (
   else $error("angle record %0d header or CFAR words differ from its descriptor", head.index);
 
   a_empty_record :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwound)
       data_take && gw_data[4] |-> gw_data[159:32] == '0 && !gw_data[6])
   else $error("empty angle record with peak fields");
 
   a_second_peak_fields :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwound)
       data_take && !gw_data[6] |-> gw_data[159:96] == '0)
   else $error("angle record without VALID2 has peak 2 fields");
 
   a_peak_unused_bits :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwound)
       data_take |-> gw_data[39:39] == '0 && gw_data[47:43] == '0 &&
           gw_data[103:103] == '0 && gw_data[111:107] == '0)
   else $error("angle record unused peak bits set");
@@ -213,18 +215,18 @@ module anm_angle_peak_chk (
   // A non-empty record is written after its last look, an empty one without
   // any transform data and at once in its turn
   a_record_after_data :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwound)
       data_take && pending_q.size() != 0 && head.looks != '0 |-> fo_records > full_written)
   else $error("angle record %0d written before its last look arrived", head.index);
 
   a_empty_in_turn :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind || unwound)
       pending_q.size() != 0 && head.looks == '0 && !gw_req_valid && !gw_data_valid |->
           ##[1:2] (gw_req_valid || unwind))
   else $error("empty angle record %0d not written in its turn", head.index);
 
   a_idle_all_written :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind || unwound)
       peak_idle |-> pending_q.size() == 0 && fo_records == full_written)
   else
     $error("angle peak idle with %0d records unwritten or transform data unused", pending_q.size());
@@ -245,7 +247,7 @@ module anm_angle_peak_chk (
   end
 
   a_fo_order :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind || unwound)
       fo_valid |-> fo_az0 == `ANG_AZ_W'(bin0 >> ne_log2) &&
           fo_el0 == `ANG_EL_W'(bin0 & ((11'd1 << ne_log2) - 1'b1)) &&
           fo_az1 == `ANG_AZ_W'(bin1 >> ne_log2) &&
@@ -255,18 +257,18 @@ module anm_angle_peak_chk (
   // Bounded unwind: idle by the third cycle while the write master takes the
   // request and the beat at once
   a_unwind_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       (unwind && gw_req_ready && gw_data_ready) [* 3] |-> peak_idle)
   else $error("angle peak not idle by the third cycle of unwind");
 
   c_empty_record :
-  cover property (@(posedge clk) disable iff (!rst_n) data_take && gw_data[4]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) data_take && gw_data[4]);
 
   c_second_peak :
-  cover property (@(posedge clk) disable iff (!rst_n) data_take && gw_data[6]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) data_take && gw_data[6]);
 
   c_search_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) fo_valid && !fo_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) fo_valid && !fo_ready);
 
 endmodule
 

@@ -124,129 +124,139 @@ module anm_angle_regs_chk #(
   else $error("PREADY high in reset");
 
   a_pready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> !$isunknown(pready))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) access |-> !$isunknown(pready))
   else $error("PREADY unknown in an access phase");
 
   a_pslverr_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> done)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) pslverr |-> done)
   else $error("PSLVERR outside a completing access");
 
   a_error_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) done && pslverr && !pwrite |-> prdata == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      done && pslverr && !pwrite |-> prdata == '0)
   else $error("refused read returned data");
 
   a_other_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !table_access |-> pready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) access && !table_access |-> pready)
   else $error("wait state on a register other than TABLE_DATA");
 
   // TABLE_DATA: one wait state, then an answer or one more for a read
   a_table_first_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) table_access && !$past(access) |-> !pready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && table_access && !$past(access) |-> !pready)
   else $error("TABLE_DATA answered without a wait state");
 
   a_table_two_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       table_access && !pready ##1 table_access && !pready |=> table_access && pready)
   else $error("TABLE_DATA took more than two wait states");
 
   a_table_write_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) table_access && pwrite && !pready |=> pready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      table_access && pwrite && !pready |=> pready)
   else $error("TABLE_DATA write took more than one wait state");
 
   a_table_state_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) table_state != 2'd0 |-> $past(table_access))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && table_state != 2'd0 |-> $past(table_access))
   else $error("TABLE_DATA phase without an access");
 
   // Banks: no APB access reaches a bank in use, and no reader meets the APB
   a_table_free_write :
-  assert property (@(posedge clk) disable iff (!rst_n) table_write_go |-> !bank_use[table_bank])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      table_write_go |-> !bank_use[table_bank])
   else $error("TABLE_DATA write to bank %0d in use", table_bank);
 
   a_table_free_read :
-  assert property (@(posedge clk) disable iff (!rst_n) table_read_go |-> !bank_use[table_bank])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      table_read_go |-> !bank_use[table_bank])
   else $error("TABLE_DATA read of bank %0d in use", table_bank);
 
   a_table_refused_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       done && table_access && table_state == 2'd1 && bank_use[table_bank] |-> pslverr)
   else $error("TABLE_DATA access to a bank in use answered OKAY");
 
   a_port_not_shared :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       (table_write_go || table_read_go) && reader_reads |-> table_bank != reader_bank)
   else $error("APB and a table reader on one bank");
 
   a_reader_bank_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) reader_reads |-> bank_use[reader_bank])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      reader_reads |-> bank_use[reader_bank])
   else $error("table read of a bank that no job holds");
 
   a_reader_running :
-  assert property (@(posedge clk) disable iff (!rst_n) reader_reads |-> running || job_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      reader_reads |-> running || job_start)
   else $error("table read with no job running");
 
   a_readers_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(chk_en && cal_chan_en))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(chk_en && cal_chan_en))
   else $error("chk_en and cal_chan_en in one cycle");
 
   a_reader_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       (!chk_en || chk_index < `ANG_CHANNELS) && (!cal_chan_en || cal_chan_index < `ANG_CHANNELS)
       && (!cal_coef_en || cal_coef_index < `ANG_COEFS))
   else $error("table read index out of range");
 
   // Queues and job start
   a_jobq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) jobq_count <= QUEUE_FULL)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) jobq_count <= QUEUE_FULL)
   else $error("job queue count above its depth");
 
   a_resq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) resq_count <= QUEUE_FULL)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) resq_count <= QUEUE_FULL)
   else $error("result queue count above its depth");
 
   a_start_head_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> head_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_start |-> head_valid)
   else $error("job_start without head_valid");
 
   a_head_valid_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       head_valid |-> jobq_count != 0 && !halted && resq_count < QUEUE_FULL && !running)
   else $error("head_valid outside its rule");
 
   a_end_running :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> running && !job_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_end |-> running && !job_start)
   else $error("job_end with no job running");
 
   a_result_room :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> resq_count < QUEUE_FULL)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_end |-> resq_count < QUEUE_FULL)
   else $error("job ended into a full result queue");
 
   a_abort_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_req |-> jobq_count <= 1 && !head_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      abort_req |-> jobq_count <= 1 && !head_valid)
   else $error("job queue not emptied by abort");
 
   a_cfg_only_config :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && end_code != `ANG_CODE_CONFIG |-> end_cfg == '0)
   else $error("config failures reported with a status other than CONFIG");
 
   a_cfg_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |=> cfg_err == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_start |=> cfg_err == '0)
   else $error("CFG_ERR not cleared at job start");
 
   // Error capture
   a_err_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |=> !err_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_start |=> !err_valid)
   else $error("ERR_INFO not cleared at job start");
 
   a_err_read_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !job_start && !err_valid && rd_err_valid |=> err_valid && err_source == $past(
       rd_err_source
   ))
   else $error("read error not captured");
 
   a_err_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !job_start && !err_valid && !rd_err_valid && wr_err_valid |=>
         err_valid && err_source == $past(
       wr_err_source
@@ -254,7 +264,7 @@ module anm_angle_regs_chk #(
   else $error("write error not captured");
 
   a_err_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !job_start && err_valid |=> err_valid && $stable(
       err_source
   ))
@@ -262,7 +272,7 @@ module anm_angle_regs_chk #(
 
   // Interrupts
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
       rst_n
   ) |-> irq == $past(
       |(irq_status & irq_en)
@@ -270,15 +280,18 @@ module anm_angle_regs_chk #(
   else $error("irq does not follow IRQ_STATUS and IRQ_EN");
 
   a_irq_job_end :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |=> irq_status[IRQ_JOB_END])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_end |=> irq_status[IRQ_JOB_END])
   else $error("JOB_END not set by a job end");
 
   a_irq_error :
-  assert property (@(posedge clk) disable iff (!rst_n) end_error |=> irq_status[IRQ_ERROR])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      end_error |=> irq_status[IRQ_ERROR])
   else $error("ERROR not set by a CONFIG or BUS end");
 
   a_irq_timeout :
-  assert property (@(posedge clk) disable iff (!rst_n) wd_expire |=> irq_status[IRQ_TIMEOUT])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      wd_expire |=> irq_status[IRQ_TIMEOUT])
   else $error("TIMEOUT not set by the watchdog");
 
   // Each IRQ_STATUS bit rises only with its cause and falls only when a
@@ -287,7 +300,7 @@ module anm_angle_regs_chk #(
 
   for (genvar i = 0; i < 3; i++) begin : g_irq_bit
     a_irq_rise_cause :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
         rst_n
     ) && irq_status[i] && !$past(
         irq_status[i]
@@ -297,7 +310,7 @@ module anm_angle_regs_chk #(
     else $error("IRQ_STATUS bit %0d set without its cause", i);
 
     a_irq_fall_cleared :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
         rst_n
     ) && !irq_status[i] && $past(
         irq_status[i]

@@ -53,21 +53,22 @@ module anm_apb_chk (
 
   // Phases
   a_enable_needs_select :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_apb_penable |-> s_apb_psel)
   else begin
     failures++;
     $error("APB PENABLE without PSEL");
   end
 
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access && $stable(request))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      setup |=> access && $stable(request))
   else begin
     failures++;
     $error("APB setup phase not followed by its access phase");
   end
 
   a_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !s_apb_pready |=>
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) access && !s_apb_pready |=>
       access && $stable(
       request
   ))
@@ -77,7 +78,7 @@ module anm_apb_chk (
   end
 
   a_back_to_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) done |=> !s_apb_penable)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) done |=> !s_apb_penable)
   else begin
     failures++;
     $error("APB PENABLE held after a completed transfer");
@@ -85,14 +86,15 @@ module anm_apb_chk (
 
   // Answers
   a_ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> !$isunknown(s_apb_pready))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      access |-> !$isunknown(s_apb_pready))
   else begin
     failures++;
     $error("APB PREADY unknown in an access phase");
   end
 
   a_response_known :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) done |-> !$isunknown(
       s_apb_pslverr
   ) && (s_apb_pwrite || !$isunknown(
       s_apb_prdata
@@ -104,7 +106,8 @@ module anm_apb_chk (
 
   // A refused access reads 0
   a_error_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) done && s_apb_pslverr && !s_apb_pwrite |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      done && s_apb_pslverr && !s_apb_pwrite |->
       s_apb_prdata == '0)
   else begin
     failures++;
@@ -122,14 +125,15 @@ module anm_apb_chk (
 
   // Every register but TABLE_DATA answers without wait states
   a_no_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !table_access |-> s_apb_pready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      access && !table_access |-> s_apb_pready)
   else begin
     failures++;
     $error("APB wait state on %04h", $sampled(s_apb_paddr));
   end
 
   a_table_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < TABLE_WAIT_LIMIT)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) wait_cycles < TABLE_WAIT_LIMIT)
   else begin
     failures++;
     $error("APB access to %04h waited %0d cycles", $sampled(s_apb_paddr), $sampled(wait_cycles));

@@ -190,7 +190,7 @@ module anm_axi_chk (
   end
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !$isunknown(
       {m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_rready, m_axi_bready}
   ))
   else begin
@@ -200,7 +200,7 @@ module anm_axi_chk (
 
   // Handshakes on every channel
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_awvalid && !m_axi_awready |=>
       m_axi_awvalid && $stable(
       aw_payload
   ))
@@ -210,7 +210,7 @@ module anm_axi_chk (
   end
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_wvalid && !m_axi_wready |=>
       m_axi_wvalid && $stable(
       w_payload
   ))
@@ -220,7 +220,7 @@ module anm_axi_chk (
   end
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_arvalid && !m_axi_arready |=>
       m_axi_arvalid && $stable(
       ar_payload
   ))
@@ -230,7 +230,7 @@ module anm_axi_chk (
   end
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready |=>
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_rvalid && !m_axi_rready |=>
       m_axi_rvalid && $stable(
       r_payload
   ))
@@ -240,7 +240,7 @@ module anm_axi_chk (
   end
 
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && !m_axi_bready |=>
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_bvalid && !m_axi_bready |=>
       m_axi_bvalid && $stable(
       b_payload
   ))
@@ -251,7 +251,7 @@ module anm_axi_chk (
 
   // Address channels
   a_aw_form :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_awvalid |->
       m_axi_awsize == `ANM_AXI_SIZE_32B && m_axi_awburst == `ANM_AXI_BURST_INCR &&
       m_axi_awaddr[4:0] == 5'd0 && m_axi_awlen < `ANM_LEN_W'(MAX_WRITE_BEATS) &&
       m_axi_awid == `ANM_AWID && m_axi_awcache == CACHE && m_axi_awprot == 3'b000)
@@ -264,7 +264,7 @@ module anm_axi_chk (
   end
 
   a_ar_form :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_arvalid |->
       m_axi_arsize == `ANM_AXI_SIZE_32B && m_axi_arburst == `ANM_AXI_BURST_INCR &&
       m_axi_araddr[4:0] == 5'd0 && m_axi_arlen < `ANM_LEN_W'(MAX_READ_BEATS) &&
       m_axi_arcache == CACHE && m_axi_arprot == 3'b000 &&
@@ -279,7 +279,8 @@ module anm_axi_chk (
   end
 
   a_aw_page :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> aw_end <= `ANM_PAGE_BYTES)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      m_axi_awvalid |-> aw_end <= `ANM_PAGE_BYTES)
   else begin
     failures++;
     $error("AW burst at %h of %0d beats crosses 4 KB", $sampled(m_axi_awaddr), $sampled
@@ -287,7 +288,8 @@ module anm_axi_chk (
   end
 
   a_ar_page :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> ar_end <= `ANM_PAGE_BYTES)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      m_axi_arvalid |-> ar_end <= `ANM_PAGE_BYTES)
   else begin
     failures++;
     $error("AR burst at %h of %0d beats crosses 4 KB", $sampled(m_axi_araddr), $sampled
@@ -296,7 +298,7 @@ module anm_axi_chk (
 
   // Write data
   a_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && w_len_known |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_wvalid && w_len_known |->
       m_axi_wlast == (w_beat + 1'b1 == w_len))
   else begin
     failures++;
@@ -305,7 +307,7 @@ module anm_axi_chk (
   end
 
   a_early_w_length :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_fire && early_pending |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) aw_fire && early_pending |->
       BEATS_W'(m_axi_awlen) + 1'b1 == early_len)
   else begin
     failures++;
@@ -314,7 +316,7 @@ module anm_axi_chk (
   end
 
   a_wstrb :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> strobe_ok(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_wvalid |-> strobe_ok(
       m_axi_wstrb, m_axi_wlast
   ))
   else begin
@@ -324,7 +326,7 @@ module anm_axi_chk (
   end
 
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> b_owed != 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_bvalid |-> b_owed != 0)
   else begin
     failures++;
     $error("B response with no completed write burst");
@@ -332,14 +334,15 @@ module anm_axi_chk (
 
   // Read data
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> r_count_now != 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_rvalid |-> r_count_now != 0)
   else begin
     failures++;
     $error("R beat for ID %0d with no burst outstanding", $sampled(m_axi_rid));
   end
 
   a_rlast :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && r_count_now != 0 |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      m_axi_rvalid && r_count_now != 0 |->
       m_axi_rlast == (r_beat_now + 1'b1 == r_len))
   else begin
     failures++;
@@ -348,7 +351,8 @@ module anm_axi_chk (
   end
 
   a_reads_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= `ANM_MAX_OUTSTANDING)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      reads_outstanding <= `ANM_MAX_OUTSTANDING)
   else begin
     failures++;
     $error("%0d read bursts outstanding", $sampled(reads_outstanding));

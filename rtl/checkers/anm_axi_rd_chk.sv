@@ -165,7 +165,7 @@ module anm_axi_rd_chk #(
   );
 
   a_cmd_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       (!rd0_cmd_valid || rd0_cmd_beats != '0) && (!rd1_cmd_valid || rd1_cmd_beats != '0) &&
       (!rd2_cmd_valid || (rd2_cmd_beats != '0 && int'(rd2_cmd_beats) <= BURST_BEATS)))
   else $error("read command of zero beats, or a clutter command over %0d", BURST_BEATS);
@@ -174,53 +174,52 @@ module anm_axi_rd_chk #(
   wire [12:0] ar_end = {1'b0, m_axi_araddr[11:0]} + 13'((int'(m_axi_arlen) + 1) * BeatBytes);
 
   a_ar_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_arvalid |->
       m_axi_arsize == `ANM_AXI_SIZE_32B && m_axi_arburst == `ANM_AXI_BURST_INCR &&
       m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000 && m_axi_araddr[4:0] == 5'd0)
   else $error("AR attributes");
 
   a_ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_arvalid |->
       (m_axi_arid == `ANM_ARID_CUBE || m_axi_arid == `ANM_ARID_SNAP ||
        m_axi_arid == `ANM_ARID_CMAP))
   else $error("ARID outside the three clients");
 
   a_ar_page :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_arvalid |->
       ar_end <= 13'(PageBytes) && int'(m_axi_arlen) < CELL_BEATS &&
       (m_axi_arid != `ANM_ARID_CMAP || int'(m_axi_arlen) < BURST_BEATS))
   else $error("AR crosses 4 KB or is too long for its client");
 
   a_outstanding_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(outstanding) <= MAX_OUTSTANDING)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      int'(outstanding) <= MAX_OUTSTANDING)
   else $error("more than %0d bursts outstanding", MAX_OUTSTANDING);
 
   a_rready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_rready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(rst_n) |-> m_axi_rready)
   else $error("R stalled");
 
   a_clear_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) job_clear |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_clear |->
       outstanding == '0 && !m_axi_arvalid && !cmrd_valid)
   else $error("job_clear with bursts outstanding");
 
   a_err_resp :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_resp != `ANM_RESP_OKAY)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      err_valid |-> err_resp != `ANM_RESP_OKAY)
   else $error("error report with an OKAY response");
 
   // Unwinding stops client beats and new bursts, and ends in idle once the
   // last outstanding beat has been taken
   a_unwind_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) unwind |->
       !cube_valid && !mapbk_valid && !snap_valid && !cmrd_valid)
   else $error("client beat while unwinding");
 
   a_unwind_no_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      unwind
-  ) && m_axi_arvalid |-> $past(
-      m_axi_arvalid
-  ))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && $past(unwind) && m_axi_arvalid |-> $past(m_axi_arvalid))
   else $error("new AR while unwinding");
 
   // Round robin. A client whose burst is ready keeps it ready until it is
@@ -236,17 +235,19 @@ module anm_axi_rd_chk #(
   end
 
   a_grant_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant) && ((grant & ~want) == '0))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $onehot0(grant) && ((grant & ~want) == '0))
   else $error("AR grant to several clients or to one without a burst");
 
   a_want_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (want & ~grant) != '0 && !flush |=> (($past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (want & ~grant) != '0 && !flush |=> (($past(
       want & ~grant
   ) & ~want) == '0))
   else $error("ready burst withdrawn before its grant");
 
   a_fair :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       passed_over[0] <= FairGrants && passed_over[1] <= FairGrants &&
       passed_over[2] <= FairGrants)
   else $error("AR round robin passed a waiting client over more than %0d times", FairGrants);
@@ -390,30 +391,30 @@ module anm_axi_rd_chk #(
   end
 
   a_err_report :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid == exp_err &&
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) err_valid == exp_err &&
       (!err_valid || (err_resp == exp_resp && err_addr == exp_addr && err_source == exp_source)))
   else $error("error report differs from the first bad beat of its burst");
 
   // A burst goes out only with room for all its beats: what a client has
   // asked for on AR and not yet taken fits its pool and output queue
   a_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind)
       ar_beats_owed[0] + r_level[0] <= Store0 && ar_beats_owed[1] + r_level[1] <= Store1)
   else $error("burst issued without room in its pool");
 
   a_unwind_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind && $past(
-      unwind
-  ) && !m_axi_arvalid && bursts[0] == 0 && bursts[1] == 0 && bursts[2] == 0 |-> idle)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      unwind && $past(rst_n) && $past(unwind) && !m_axi_arvalid && bursts[0] == 0 &&
+        bursts[1] == 0 && bursts[2] == 0 |-> idle)
   else $error("unwinding with nothing outstanding but not idle");
 
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) idle |->
       bursts[0] == 0 && bursts[1] == 0 && bursts[2] == 0 && !m_axi_arvalid)
   else $error("idle with a burst outstanding");
 
   a_outstanding_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       int'(outstanding) == bursts[0] + bursts[1] + bursts[2])
   else $error("outstanding count differs from AR and R traffic");
 
@@ -463,71 +464,75 @@ module anm_axi_rd_chk #(
   end
 
   a_ar_covers :
-  assert property (@(posedge clk) disable iff (!rst_n || unwound) ar_fire |-> ar_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwound) ar_fire |-> ar_ok)
   else $error("AR does not continue its client's oldest run");
 
   // A clutter piece of up to BURST_BEATS beats goes out whole
   a_ar_cmap_whole :
-  assert property (@(posedge clk) disable iff (!rst_n || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwound)
       ar_fire && ar_client == 2 && ar_ok |->
       ar_issued[2] + ar_beats == ar_run_beats[2][0] || ar_end == 13'(PageBytes))
   else $error("clutter burst cut inside a page");
 
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_rvalid |->
       (m_axi_rid == `ANM_ARID_CUBE && bursts[0] > 0) ||
       (m_axi_rid == `ANM_ARID_SNAP && bursts[1] > 0) ||
       (m_axi_rid == `ANM_ARID_CMAP && bursts[2] > 0))
   else $error("R beat for an ID with no burst outstanding");
 
   a_client0_order :
-  assert property (@(posedge clk) disable iff (!live_out) out_fire[0] |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out) out_fire[0] |->
       r_level[0] > 0 && out_data[0] == head_data[0])
   else $error("client 0 beat out of R order, duplicated or invented");
 
   a_client1_order :
-  assert property (@(posedge clk) disable iff (!live_out) out_fire[1] |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out) out_fire[1] |->
       r_level[1] > 0 && out_data[1] == head_data[1])
   else $error("client 1 beat out of R order, duplicated or invented");
 
   a_client2_order :
-  assert property (@(posedge clk) disable iff (!live_out) out_fire[2] |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out) out_fire[2] |->
       r_level[2] > 0 && out_data[2] == head_data[2])
   else $error("client 2 beat out of R order, duplicated or invented");
 
   // Client 2 has no ready, so every beat taken on R must reach it in the
   // next cycle unless the job is flushing
   a_client2_prompt :
-  assert property (@(posedge clk) disable iff (!live_out) r_level[2] == 0 || out_fire[2])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out)
+      r_level[2] == 0 || out_fire[2])
   else $error("client 2 beat held back");
 
   a_client2_run :
-  assert property (@(posedge clk) disable iff (!live_out) out_fire[2] |-> run_beats[2].size() > 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out)
+      out_fire[2] |-> run_beats[2].size() > 0)
   else $error("client 2 beat beyond its commands");
 
   a_client0_run :
-  assert property (@(posedge clk) disable iff (!live_out) out_fire[0] |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out) out_fire[0] |->
       out0_tag == head0_tag && out0_last == head_last[0])
   else $error("client 0 tag or run end wrong");
 
   a_client0_sink :
-  assert property (@(posedge clk) disable iff (!live_out) !(cube_valid && mapbk_valid) &&
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out)
+      !(cube_valid && mapbk_valid) &&
       (!cube_valid || cube_tag[`ANM_RTAG_SINK] == `ANM_SINK_CUBE) &&
       (!mapbk_valid || mapbk_tag[`ANM_RTAG_SINK] == `ANM_SINK_MAPBK))
   else $error("client 0 beat on the wrong sink");
 
   a_client1_run :
-  assert property (@(posedge clk) disable iff (!live_out) out_fire[1] |-> snap_last == head_last[1])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out)
+      out_fire[1] |-> snap_last == head_last[1])
   else $error("client 1 run end wrong");
 
   a_idle_delivered :
-  assert property (@(posedge clk) disable iff (!rst_n || unwound) idle |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwound) idle |->
       beats_owed[0] == 0 && beats_owed[1] == 0 && beats_owed[2] == 0 && r_level[0] == 0 &&
       r_level[1] == 0 && r_level[2] == 0 && run_beats[2].size() == 0)
   else $error("idle with beats still owed to a client");
 
   a_delivered_once :
-  assert property (@(posedge clk) disable iff (!rst_n || unwound)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwound)
       beats_owed[0] >= 0 && beats_owed[1] >= 0 && beats_owed[2] >= 0)
   else $error("more beats delivered than commanded");
 

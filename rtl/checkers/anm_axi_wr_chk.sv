@@ -179,19 +179,19 @@ module anm_axi_wr_chk #(
   );
 
   a_gw_req_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) gw_req_valid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) gw_req_valid |->
       gw_req_beats != '0 && gw_req_beats <= `ANM_BEATS_W'(`ANM_CELL_BEATS))
   else $error("gather write request outside 1 to 24 beats");
 
   a_cw_req_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) cw_req_valid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cw_req_valid |->
       cw_req_beats != '0 && cw_req_beats <= `ANM_BEATS_W'(`ANM_BURST_BEATS) &&
       cw_req_last_words != '0 && cw_req_last_words <= `ANM_CM_WORDS_W'(4))
   else $error("clutter write request outside 1 to 16 beats or 1 to 4 words");
 
   // Store and forward needs a whole mask burst in the mask buffer
   a_iw_req_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) iw_req_valid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) iw_req_valid |->
       iw_req_beats != '0 && int'(iw_req_beats) <= MASK_BUF_BEATS)
   else $error("mask write request outside 1 to %0d beats", MASK_BUF_BEATS);
 
@@ -199,27 +199,30 @@ module anm_axi_wr_chk #(
   wire [12:0] aw_end = {1'b0, m_axi_awaddr[11:0]} + 13'((int'(m_axi_awlen) + 1) * BeatBytes);
 
   a_aw_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_awvalid |->
       m_axi_awsize == `ANM_AXI_SIZE_32B && m_axi_awburst == `ANM_AXI_BURST_INCR &&
       m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000 && m_axi_awid == `ANM_AWID &&
       m_axi_awaddr[4:0] == 5'd0)
   else $error("AW attributes");
 
   a_aw_page :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_awvalid |->
       aw_end <= 13'(PageBytes) && m_axi_awlen < `ANM_LEN_W'(`ANM_BURST_BEATS))
   else $error("AW crosses 4 KB or is longer than 16 beats");
 
   a_outstanding_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(outstanding) <= MAX_OUTSTANDING)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      int'(outstanding) <= MAX_OUTSTANDING)
   else $error("more than %0d bursts outstanding", MAX_OUTSTANDING);
 
   a_err_resp :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_resp != `ANM_RESP_OKAY)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      err_valid |-> err_resp != `ANM_RESP_OKAY)
   else $error("error report with an OKAY response");
 
   a_map_look :
-  assert property (@(posedge clk) disable iff (!rst_n || unwind) map_valid && map_ready |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind)
+      map_valid && map_ready |->
       map_look == pack_look)
   else $error("map word of another look than the packer counts");
 
@@ -245,7 +248,7 @@ module anm_axi_wr_chk #(
   end
 
   a_store_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       int'(map_count) >= owed_map && int'(gather_count) >= owed_gather &&
       int'(cmap_count) >= owed_cmap && int'(mask_count) >= owed_mask)
   else $error("burst granted before all its beats were buffered");
@@ -267,17 +270,19 @@ module anm_axi_wr_chk #(
   end
 
   a_grant_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant) && ((grant & ~want) == '0))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $onehot0(grant) && ((grant & ~want) == '0))
   else $error("AW grant to several sources or to one without a burst");
 
   a_want_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (want & ~grant) != '0 && !flush |=> (($past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (want & ~grant) != '0 && !flush |=> (($past(
       want & ~grant
   ) & ~want) == '0))
   else $error("ready write burst withdrawn before its grant");
 
   a_fair :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       passed_over[0] <= FairGrants && passed_over[1] <= FairGrants &&
       passed_over[2] <= FairGrants && passed_over[3] <= FairGrants)
   else $error("AW round robin passed a waiting source over more than %0d times", FairGrants);
@@ -459,7 +464,7 @@ module anm_axi_wr_chk #(
   end
 
   a_grant_request :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> grant_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) grant_any |-> grant_ok)
   else $error("write burst does not continue its source's oldest request");
 
   // Bursts in grant order, followed through AW, W and B
@@ -525,13 +530,13 @@ module anm_axi_wr_chk #(
   end
 
   a_aw_order :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) aw_fire |->
       aw_q.size() > 0 && m_axi_awaddr == aw_q[0].addr &&
       int'(m_axi_awlen) + 1 == aw_q[0].beats)
   else $error("AW out of grant order");
 
   a_w_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && w_q.size() > 0 &&
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_wvalid && w_q.size() > 0 &&
       w_q[0].source != SrcMap |->
       m_axi_wstrb == ((w_q[0].req_last && w_beat + 1 == w_q[0].beats) ?
                       cmap_strobe(
@@ -540,17 +545,17 @@ module anm_axi_wr_chk #(
   else $error("gather, clutter or mask strobes wrong");
 
   a_cw_data :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire && w_q.size() > 0 &&
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) w_fire && w_q.size() > 0 &&
       w_q[0].source == SrcCmap |-> cw_stream.size() > 0 && m_axi_wdata == cw_stream[0])
   else $error("clutter beat lost, duplicated or reordered on W");
 
   a_iw_data :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire && w_q.size() > 0 &&
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) w_fire && w_q.size() > 0 &&
       w_q[0].source == SrcMask |-> iw_stream.size() > 0 && m_axi_wdata == iw_stream[0])
   else $error("mask beat lost, duplicated or reordered on W");
 
   a_acks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       cw_ack == exp_cw_ack && gw_ack == exp_gw_ack && map_row_ack == exp_map_ack &&
       iw_ack == exp_iw_ack)
   else $error("request acknowledged out of step with the B of its last burst");
@@ -558,35 +563,36 @@ module anm_axi_wr_chk #(
   // An acknowledgement leaves the cycle after the last response, when the
   // master may already be idle
   a_requests_acked :
-  assert property (@(posedge clk) disable iff (!rst_n || unwound) idle && !unwind && !job_clear |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwound)
+      idle && !unwind && !job_clear |->
       cw_acked + int'(cw_ack) == cw_taken && gw_acked + int'(gw_ack) == gw_taken &&
       iw_acked + int'(iw_ack) == iw_taken)
   else $error("idle with clutter, gather or mask requests not acknowledged");
 
   a_err_report :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid == exp_err &&
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) err_valid == exp_err &&
       (!err_valid || (err_resp == exp_resp && err_addr == exp_addr && err_source == exp_source)))
   else $error("write error report differs from the B response of its burst");
 
   // WLAST on the last beat of each burst. W follows grant order, which
   // a_aw_order ties to AW order, and may run ahead of its AW.
   a_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) w_fire |->
       w_q.size() > 0 && m_axi_wlast == (w_beat + 1 == w_q[0].beats))
   else $error("W beat outside a granted burst, or WLAST not on its last beat");
 
   // A burst's first W beat comes no earlier than its AW is presented
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_wvalid |->
       w_q.size() > aw_q.size() || (w_q.size() == aw_q.size() && m_axi_awvalid))
   else $error("W beat ahead of the AW of its burst");
 
   a_bready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(rst_n) |-> m_axi_bready)
   else $error("B stalled");
 
   a_clear_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) job_clear |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_clear |->
       outstanding == '0 && !m_axi_awvalid && !m_axi_wvalid)
   else $error("job_clear with bursts outstanding");
 

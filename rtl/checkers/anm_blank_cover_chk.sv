@@ -67,52 +67,56 @@ module anm_blank_cover_chk (
 
   // Modes over jobs that complete
   c_blank_absolute_done :
-  cover property (@(posedge clk) disable iff (!rst_n) done && (imode == `ANM_IF_ABSOLUTE));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      done && (imode == `ANM_IF_ABSOLUTE));
   c_blank_cross_done :
-  cover property (@(posedge clk) disable iff (!rst_n) done && (imode == `ANM_IF_CROSS));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) done && (imode == `ANM_IF_CROSS));
   c_blank_every_column :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       done && blanking && intf_done && (blank_count == pairs));
   c_blank_no_column :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       done && blanking && intf_done && (blank_count == '0));
 
   // Where a stop lands
   c_error_pass1 :
-  cover property (@(posedge clk) disable iff (!rst_n) bus_error && in_pass1);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) bus_error && in_pass1);
   c_error_between :
-  cover property (@(posedge clk) disable iff (!rst_n) bus_error && between);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) bus_error && between);
   c_error_pass2 :
-  cover property (@(posedge clk) disable iff (!rst_n) bus_error && in_pass2);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) bus_error && in_pass2);
   c_error_mask_write :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       wr_err_valid && (wr_err_source == `ANM_ERR_SRC_MASK));
   c_abort_pass1 :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_req && in_pass1);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) abort_req && in_pass1);
   c_abort_between :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_req && between);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) abort_req && between);
   c_abort_pass2 :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_req && in_pass2);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) abort_req && in_pass2);
   c_timeout_pass1 :
-  cover property (@(posedge clk) disable iff (!rst_n) timeout && in_pass1);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) timeout && in_pass1);
   c_timeout_between :
-  cover property (@(posedge clk) disable iff (!rst_n) timeout && between);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) timeout && between);
   c_timeout_pass2 :
-  cover property (@(posedge clk) disable iff (!rst_n) timeout && in_pass2);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) timeout && in_pass2);
 
   // Refused combinations, one point each
   c_cfg_imode :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_IMODE]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_IMODE]);
   c_cfg_icross :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_ICROSS]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_ICROSS]);
   c_cfg_iest_wca :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       config_end && cfg_err[`ANM_CFGERR_IEST] && (job_est == `ANM_EST_WCA));
   c_cfg_iest_pooled :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       config_end && cfg_err[`ANM_CFGERR_IEST] && job_pooled && (job_est != `ANM_EST_WCA));
   c_cfg_ialign :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_IALIGN]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_IALIGN]);
 
   // Blanked cells at the decision and filter
   logic [`ANM_MAX_LOOKS-1:0] prev_blank_reg;
@@ -124,15 +128,16 @@ module anm_blank_cover_chk (
   end
 
   c_blank_look_gated :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       dc_valid && !job_pooled && (dc_blank != '0) && (dc_mask != '0));
   c_blank_pooled_suppressed :
-  cover property (@(posedge clk) disable iff (!rst_n) dc_valid && job_pooled && (dc_blank != '0));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dc_valid && job_pooled && (dc_blank != '0));
   c_blank_neighbour_differs :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       dc_valid && dc_fused && job_filter && (dc_col != '0) && (dc_blank != prev_blank_reg));
   c_blank_record :
-  cover property (@(posedge clk) disable iff (!rst_n) pk_valid && (pk_blank != '0));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) pk_valid && (pk_blank != '0));
 
 endmodule
 

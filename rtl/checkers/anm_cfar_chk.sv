@@ -17,26 +17,27 @@ module anm_cfar_chk (
 );
 
   a_slots_free_when_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && (end_status == `ANM_RES_DONE) |-> rb_slots_free)
   else $error("job ended with a row slot still held");
 
   // An unwound job clears the units in its last cycle
   a_slots_free_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |=> rb_slots_free)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_end |=> rb_slots_free)
   else $error("row slot held after job end");
 
   a_axi_quiet_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> rd_idle && wr_idle)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_end |-> rd_idle && wr_idle)
   else $error("job ended with AXI transactions outstanding");
 
   // dres is quiet outside stagger mode, and idle when any job ends
   a_dres_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_stagger |-> !dr_valid && !dr_frame_end)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      !job_stagger |-> !dr_valid && !dr_frame_end)
   else $error("dres output outside stagger mode");
 
   a_dres_idle_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> dr_idle)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_end |-> dr_idle)
   else $error("job ended with dres busy");
 
 endmodule

@@ -152,7 +152,7 @@ module anm_cmap_chk (
   );
 
   a_no_offer_in_unwind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       unwind |-> !rd_cmd_valid && !wr_req_valid && !wr_data_valid)
   else $error("cmap: request or beat offered while unwinding");
 
@@ -191,15 +191,17 @@ module anm_cmap_chk (
   end
 
   a_rd_only_reading :
-  assert property (@(posedge clk) disable iff (!live) rd_cmd_valid |-> reads && job_run && !rd_done)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+      rd_cmd_valid |-> reads && job_run && !rd_done)
   else $error("cmap: read request outside a reading job or past the frame");
 
   a_rd_addr :
-  assert property (@(posedge clk) disable iff (!live) rd_cmd_valid |-> rd_cmd_addr == rd_exp_addr)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+      rd_cmd_valid |-> rd_cmd_addr == rd_exp_addr)
   else $error("cmap: read of row %0d chunk %0d look %0d at %h", rd_d, rd_k, rd_l, rd_cmd_addr);
 
   a_rd_beats :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
       rd_cmd_valid |-> int'(rd_cmd_beats) == rd_exp_beats)
   else $error("cmap: read of %0d beats, expected %0d", rd_cmd_beats, rd_exp_beats);
 
@@ -258,7 +260,8 @@ module anm_cmap_chk (
   end
 
   a_beat_requested :
-  assert property (@(posedge clk) disable iff (!live) rd_valid |-> q_head != q_tail)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+      rd_valid |-> q_head != q_tail)
   else $error("cmap: read beat with no request outstanding");
 
   // The offered request is already reserved in the unit's credit, and only
@@ -274,11 +277,12 @@ module anm_cmap_chk (
 
   for (genvar g = 0; g < Looks; g++) begin : g_fifo
     a_reserved_limit :
-    assert property (@(posedge clk) disable iff (!live) taken[g] + offered[g] - freed[g] <= FifoBeats)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+        taken[g] + offered[g] - freed[g] <= FifoBeats)
     else $error("cmap: look %0d has more than %0d beats reserved", g, FifoBeats);
 
     a_credit :
-    assert property (@(posedge clk) disable iff (!live)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
         int'(credit[g*CreditW+:CreditW]) == FifoBeats - (taken[g] + offered[g] - freed[g]))
     else
       $error(
@@ -289,7 +293,7 @@ module anm_cmap_chk (
       );
 
     a_beat_has_space :
-    assert property (@(posedge clk) disable iff (!live)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
         rd_valid && head_look == g |-> arrived[g] < taken[g] && arrived[g] - freed[g] < FifoBeats)
     else $error("cmap: beat of look %0d with no reserved space", g);
   end
@@ -329,29 +333,30 @@ module anm_cmap_chk (
   end
 
   a_off_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !writes |-> cm_room)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !writes |-> cm_room)
   else $error("cmap: cm_room low with the map off");
 
   a_step_room :
-  assert property (@(posedge clk) disable iff (!live) cm_step |-> cm_room)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live) cm_step |-> cm_room)
   else $error("cmap: step issued without room");
 
   a_room_words :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
       cm_room && reads && frame_open |-> !words_missing)
   else $error("cmap: room for a claim whose word has not arrived");
 
   a_room_stage :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
       cm_room && writes && frame_open |-> !stage_full)
   else $error("cmap: room for a claim that would overflow the staging");
 
   a_stage_claims :
-  assert property (@(posedge clk) disable iff (!live) claim_chunks - freed_chunks <= StageSlots)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+      claim_chunks - freed_chunks <= StageSlots)
   else $error("cmap: more chunks claimed than the staging holds");
 
   a_word_claimed :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
       ws_valid && reads |-> int'(ws_col) % Lanes != 0 || cell_beats < claim_beats)
   else $error("cmap: cell arrived before its claim");
 
@@ -445,26 +450,28 @@ module anm_cmap_chk (
   end
 
   a_word_present :
-  assert property (@(posedge clk) disable iff (!live) now_valid && reads |-> now_present)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+      now_valid && reads |-> now_present)
   else $error("cmap: cell arrived before its clutter word");
 
   a_update_word :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
       cell_valid[TestStage] |-> update_word == exp_word[TestStage])
   else $error("cmap: clutter word of the cell differs from the word read");
 
   a_update_cut :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
       cell_valid[TestStage] |-> update_cut == exp_cut[TestStage])
   else $error("cmap: CUT of the cell differs from ws_look");
 
   a_new_valid :
-  assert property (@(posedge clk) disable iff (!live) new_valid == cell_valid[UpdateStage])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+      new_valid == cell_valid[UpdateStage])
   else $error("cmap: updated word not at its stage");
 
   for (genvar g = 0; g < Looks; g++) begin : g_update
     a_update :
-    assert property (@(posedge clk) disable iff (!live)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
         cell_valid[UpdateStage] && g < looks |->
         new_word[g*WordW+:WordW] == exp_new[UpdateStage][g*WordW+:WordW])
     else
@@ -478,7 +485,7 @@ module anm_cmap_chk (
 
   for (genvar g = 0; g < Looks; g++) begin : g_blank
     a_blank_word :
-    assert property (@(posedge clk) disable iff (!live)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
         cell_valid[UpdateStage] && exp_blank[UpdateStage][g] |->
         new_word[g*WordW+:WordW] == exp_keep[UpdateStage][g*WordW+:WordW])
     else
@@ -491,13 +498,13 @@ module anm_cmap_chk (
   end
 
   a_look_pass :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
       cell_valid[PassStage] && tests |->
       ((cm_look_pass ^ exp_look_pass[PassStage]) & ((4'd1 << looks) - 4'd1)) == '0)
   else $error("cmap: look pass %b, expected %b", cm_look_pass, exp_look_pass[PassStage]);
 
   a_pool_pass :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
       cell_valid[PassStage] && tests |-> cm_pool_pass == exp_pool_pass[PassStage])
   else $error("cmap: pooled pass %b, expected %b", cm_pool_pass, exp_pool_pass[PassStage]);
 
@@ -531,13 +538,13 @@ module anm_cmap_chk (
   end
 
   a_cell_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       no_writes_before_reg |->
       {cell_cut, cell_blank} === {cell_cut_before_reg, cell_blank_before_reg})
   else $error("cmap: cell operands moved in a job that does not write the map");
 
   a_test_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       no_tests_before_reg |->
       {test_cut, test_word} === {test_cut_before_reg, test_word_before_reg})
   else $error("cmap: clutter test operands moved in a job without clutter tests");
@@ -550,7 +557,7 @@ module anm_cmap_chk (
     wire [WordW-1:0] test_word_of_look = test_word[g*WordW+:WordW];
 
     a_look_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         look_off_before_reg[g] |->
         (cut_of_look === cell_cut_before_reg[g*CutW+:CutW] || cut_of_look == '0) &&
         (blank_of_look === cell_blank_before_reg[g] || !blank_of_look) &&
@@ -603,16 +610,17 @@ module anm_cmap_chk (
   end
 
   a_wr_only_writing :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
       wr_req_valid |-> writes && wr_reqs < rows * chunks * looks)
   else $error("cmap: write request outside a writing job or past the frame");
 
   a_wr_addr :
-  assert property (@(posedge clk) disable iff (!live) wr_req_valid |-> wr_req_addr == wr_exp_addr)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+      wr_req_valid |-> wr_req_addr == wr_exp_addr)
   else $error("cmap: write of row %0d chunk %0d look %0d at %h", wr_d, wr_k, wr_l, wr_req_addr);
 
   a_wr_beats :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
       wr_req_valid |-> int'(wr_req_beats) == wr_exp_beats &&
       int'(wr_req_last_words) == wr_exp_words)
   else
@@ -625,20 +633,23 @@ module anm_cmap_chk (
     );
 
   a_data_after_request :
-  assert property (@(posedge clk) disable iff (!live) wr_data_valid |-> beats_sent < beats_requested)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+      wr_data_valid |-> beats_sent < beats_requested)
   else $error("cmap: write beat offered before its request was taken");
 
   a_ack_owed :
-  assert property (@(posedge clk) disable iff (!live) wr_ack |-> wr_acks < wr_reqs)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+      wr_ack |-> wr_acks < wr_reqs)
   else $error("cmap: ack with no write request outstanding");
 
   // Idle
   a_idle_unwind :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind && $past(unwind) |-> idle)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      unwind && $past(rst_n) && $past(unwind) |-> idle)
   else $error("cmap: not idle while unwinding");
 
   a_idle_frame :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
       idle && job_run && writes |-> wr_reqs == rows * chunks * looks && wr_acks == wr_reqs &&
       beats_sent == beats_requested)
   else $error("cmap: idle in the run state before the frame's writes are acknowledged");
@@ -647,42 +658,47 @@ module anm_cmap_chk (
   wire running_cell = ws_valid && job_run && !unwind;
 
   c_cm_cell_off :
-  cover property (@(posedge clk) disable iff (!rst_n) running_cell && mode == `ANM_CM_OFF);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      running_cell && mode == `ANM_CM_OFF);
   c_cm_cell_init :
-  cover property (@(posedge clk) disable iff (!rst_n) running_cell && mode == `ANM_CM_INIT);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      running_cell && mode == `ANM_CM_INIT);
   c_cm_cell_learn :
-  cover property (@(posedge clk) disable iff (!rst_n) running_cell && mode == `ANM_CM_LEARN);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      running_cell && mode == `ANM_CM_LEARN);
   c_cm_cell_detect :
-  cover property (@(posedge clk) disable iff (!rst_n) running_cell && mode == `ANM_CM_DETECT);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      running_cell && mode == `ANM_CM_DETECT);
   c_cm_cell_alone :
-  cover property (@(posedge clk) disable iff (!rst_n) running_cell && mode == `ANM_CM_ALONE);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      running_cell && mode == `ANM_CM_ALONE);
   c_cm_blank_keep :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       cell_valid[UpdateStage] && reads && exp_blank[UpdateStage] != '0);
   c_cm_blank_init_zero :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       cell_valid[UpdateStage] && mode == `ANM_CM_INIT && exp_blank[UpdateStage] != '0);
   c_cm_fifo_wait :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_run && !unwind && reads && frame_open && !cm_room && !fifo_room && words_missing);
   c_cm_stage_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_run && !unwind && writes && frame_open && !cm_room && !stage_room && stage_full);
   c_cm_in_place_write :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_fire && reads && job_cfg[
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) wr_fire && reads && job_cfg[
   `ANM_JOB_CM_IN_LSB(wr_l)
   +:`ANM_ADDR_W] == job_cfg[
   `ANM_JOB_CM_OUT_LSB(wr_l)
   +:`ANM_ADDR_W]);
   c_cm_partial_write :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_fire && int'(wr_req_last_words) < Lanes);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      wr_fire && int'(wr_req_last_words) < Lanes);
   c_cm_partial_read :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       ws_valid && reads && job_run && int'(ws_col) == range - 1 && range % Lanes != 0);
   c_cm_unwind_outstanding :
-  cover property (@(posedge clk) disable iff (!rst_n) unwind && !$past(
-      unwind
-  ) && q_head != q_tail && wr_acks < wr_reqs);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && unwind && !$past(unwind) && q_head != q_tail && wr_acks < wr_reqs);
 
 endmodule
 
@@ -715,15 +731,17 @@ module anm_cmap_write_chk (
   end
 
   a_stage_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) beat_end |-> !full[fill_slot])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
+      beat_end |-> !full[fill_slot])
   else $error("cmap: staging slot %0d written before it was read", fill_slot);
 
   a_stage_read_full :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) stream_read |-> full[data_slot])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
+      stream_read |-> full[data_slot])
   else $error("cmap: staging slot %0d read before it was complete", data_slot);
 
   a_request_full :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       req_load |-> full[req_slot] && slot_ready[req_slot])
   else $error("cmap: write requested for a slot that is not complete");
 

@@ -95,72 +95,96 @@ module anm_cover_chk (
 
   // End status
   c_end_done :
-  cover property (@(posedge clk) disable iff (!rst_n) done);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) done);
   c_end_config :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) config_end);
   c_end_bus :
-  cover property (@(posedge clk) disable iff (!rst_n) job_end && (end_status == `ANM_RES_BUS));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_end && (end_status == `ANM_RES_BUS));
   c_end_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) job_end && (end_status == `ANM_RES_TIMEOUT));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_end && (end_status == `ANM_RES_TIMEOUT));
   c_end_aborted :
-  cover property (@(posedge clk) disable iff (!rst_n) job_end && (end_status == `ANM_RES_ABORTED));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_end && (end_status == `ANM_RES_ABORTED));
 
   // Config error bits, one point each so that they count apart
   c_cfg_looks :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_LOOKS]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_LOOKS]);
   c_cfg_range :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_RANGE]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_RANGE]);
   c_cfg_doppler :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_DOPPLER]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_DOPPLER]);
   c_cfg_window :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_WINDOW]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_WINDOW]);
   c_cfg_rspan :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_RSPAN]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_RSPAN]);
   c_cfg_dspan :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_DSPAN]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_DSPAN]);
   c_cfg_est :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_EST]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_EST]);
   c_cfg_fuse :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_FUSE]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_FUSE]);
   c_cfg_osk :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_OSK]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_OSK]);
   c_cfg_cap :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_CAP]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_CAP]);
   c_cfg_align :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_ALIGN]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_ALIGN]);
   c_cfg_stride :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_STRIDE]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_STRIDE]);
   c_cfg_cmode :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_CMODE]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_CMODE]);
   c_cfg_cshift :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_CSHIFT]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_CSHIFT]);
   c_cfg_calign :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_CALIGN]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_CALIGN]);
   c_cfg_slooks :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_SLOOKS]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_SLOOKS]);
   c_cfg_spool :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_SPOOL]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_SPOOL]);
   c_cfg_salias :
-  cover property (@(posedge clk) disable iff (!rst_n) config_end && cfg_err[`ANM_CFGERR_SALIAS]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      config_end && cfg_err[`ANM_CFGERR_SALIAS]);
 
   // Stagger mode: resolve states, matches over the range neighbours and the
   // two overflows
   wire stagger = job_cfg[`ANM_JOB_ST_MODE];
 
   c_st_done :
-  cover property (@(posedge clk) disable iff (!rst_n) done && stagger);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) done && stagger);
   c_st_resolved :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && dr_state == `ANM_ST_RESOLVED);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dr_valid && dr_state == `ANM_ST_RESOLVED);
   c_st_ambiguous :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && dr_state == `ANM_ST_AMBIGUOUS);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dr_valid && dr_state == `ANM_ST_AMBIGUOUS);
   c_st_unresolved :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && dr_state == `ANM_ST_UNRESOLVED);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dr_valid && dr_state == `ANM_ST_UNRESOLVED);
   c_st_all_matched :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && dr_matched == '1);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) dr_valid && dr_matched == '1);
   c_st_list_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) done && stagger && list_overflow);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) done && stagger && list_overflow);
   c_st_table_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) done && table_overflow);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) done && table_overflow);
 
   // Error responses by source
   wire rd_cube = rd_err_valid && (rd_err_source == `ANM_ERR_SRC_CUBE);
@@ -171,80 +195,95 @@ module anm_cover_chk (
   wire wr_cmap = wr_err_valid && (wr_err_source == `ANM_ERR_SRC_CM_WR);
 
   c_err_cube_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_cube && (rd_err_resp == `ANM_RESP_SLVERR));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rd_cube && (rd_err_resp == `ANM_RESP_SLVERR));
   c_err_cube_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_cube && (rd_err_resp == `ANM_RESP_DECERR));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rd_cube && (rd_err_resp == `ANM_RESP_DECERR));
   c_err_snap_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_snap && (rd_err_resp == `ANM_RESP_SLVERR));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rd_snap && (rd_err_resp == `ANM_RESP_SLVERR));
   c_err_snap_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_snap && (rd_err_resp == `ANM_RESP_DECERR));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rd_snap && (rd_err_resp == `ANM_RESP_DECERR));
   c_err_map_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_map && (wr_err_resp == `ANM_RESP_SLVERR));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      wr_map && (wr_err_resp == `ANM_RESP_SLVERR));
   c_err_map_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_map && (wr_err_resp == `ANM_RESP_DECERR));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      wr_map && (wr_err_resp == `ANM_RESP_DECERR));
   c_err_gather_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       wr_gather && (wr_err_resp == `ANM_RESP_SLVERR));
   c_err_gather_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       wr_gather && (wr_err_resp == `ANM_RESP_DECERR));
   c_err_cmap_rd_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_cmap && (rd_err_resp == `ANM_RESP_SLVERR));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rd_cmap && (rd_err_resp == `ANM_RESP_SLVERR));
   c_err_cmap_rd_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_cmap && (rd_err_resp == `ANM_RESP_DECERR));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rd_cmap && (rd_err_resp == `ANM_RESP_DECERR));
   c_err_cmap_wr_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_cmap && (wr_err_resp == `ANM_RESP_SLVERR));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      wr_cmap && (wr_err_resp == `ANM_RESP_SLVERR));
   c_err_cmap_wr_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_cmap && (wr_err_resp == `ANM_RESP_DECERR));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      wr_cmap && (wr_err_resp == `ANM_RESP_DECERR));
 
   // Clutter map modes over jobs that complete
   wire [`ANM_CM_MODE_W-1:0] job_cmode = job_cfg[`ANM_JOB_CM_MODE];
 
   c_cm_done_off :
-  cover property (@(posedge clk) disable iff (!rst_n) done && (job_cmode == `ANM_CM_OFF));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) done && (job_cmode == `ANM_CM_OFF));
   c_cm_done_init :
-  cover property (@(posedge clk) disable iff (!rst_n) done && (job_cmode == `ANM_CM_INIT));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      done && (job_cmode == `ANM_CM_INIT));
   c_cm_done_learn :
-  cover property (@(posedge clk) disable iff (!rst_n) done && (job_cmode == `ANM_CM_LEARN));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      done && (job_cmode == `ANM_CM_LEARN));
   c_cm_done_detect :
-  cover property (@(posedge clk) disable iff (!rst_n) done && (job_cmode == `ANM_CM_DETECT));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      done && (job_cmode == `ANM_CM_DETECT));
   c_cm_done_alone :
-  cover property (@(posedge clk) disable iff (!rst_n) done && (job_cmode == `ANM_CM_ALONE));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      done && (job_cmode == `ANM_CM_ALONE));
   c_cm_done_detect_pooled :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       done && (job_cmode == `ANM_CM_DETECT) && job_cfg[`ANM_JOB_POOLED]);
   c_cm_done_alone_pooled :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       done && (job_cmode == `ANM_CM_ALONE) && job_cfg[`ANM_JOB_POOLED]);
 
   // Cap and job queue
   c_cap_reached :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       done && !overflow && (record_count == job_cap));
   c_cap_exceeded :
-  cover property (@(posedge clk) disable iff (!rst_n) done && overflow);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) done && overflow);
   c_jobq_full :
-  cover property (@(posedge clk) disable iff (!rst_n) jobq_full);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) jobq_full);
   // One consumer of a map word takes it while the other stalls
   c_fork_rowbuf_alone :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       integ_rb_valid && integ_rb_ready && integ_mw_valid && !integ_mw_ready);
   c_fork_map_alone :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       integ_mw_valid && integ_mw_ready && integ_rb_valid && !integ_rb_ready);
 
   c_push_refused :
-  cover property (@(posedge clk) disable iff (!rst_n) apb_done && push_refused);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) apb_done && push_refused);
 
   // Requests in the exact cycle of a sequencer event. job_clear is high in the
   // check and at the end of an unwound job, and stop_now only while the job is
   // live, so together they mark an abort taken in the check, ahead of the copy.
   c_push_refused_at_start :
-  cover property (@(posedge clk) disable iff (!rst_n) apb_done && push_refused && job_start);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      apb_done && push_refused && job_start);
   c_abort_in_check :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_req && stop_now && job_clear);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) abort_req && stop_now && job_clear);
   c_watchdog_at_frame_end :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_run && frame_end && wd_expired && stop_now);
 
   // Scan order of each neighbour, aligned with the peak unit's stage 1
@@ -299,30 +338,32 @@ module anm_cover_chk (
 
   // Local-maximum filter outcomes
   c_lm_greater_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) filtered && (greater != '0) && !s1_report);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      filtered && (greater != '0) && !s1_report);
   c_lm_tie_earlier_declared_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       filtered && ((equal & s1_tie_wins) != '0) && (greater == '0) && !s1_report);
   c_lm_tie_earlier_undeclared_kept :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       filtered && kept && ((equal & earlier_reg & ~s1_tie_wins) != '0));
   c_lm_tie_later_kept :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       filtered && kept && ((equal & ~earlier_reg) != '0));
   c_lm_tie_wrap_row_kept :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       filtered && kept && first_row_reg && ((equal & ROW_ABOVE) != '0));
   c_lm_tie_wrap_row_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       filtered && last_row_reg && ((equal & s1_tie_wins & ROW_BELOW) != '0) && (greater == '0) &&
       !s1_report);
   c_lm_single_row_tie :
-  cover property (@(posedge clk) disable iff (!rst_n) filtered && single_row && (equal != '0));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      filtered && single_row && (equal != '0));
   c_lm_two_row_tie :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       filtered && two_rows && ((equal & (ROW_ABOVE | ROW_BELOW)) != '0));
   c_lm_off_greater_kept :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       declared && !filter && kept && (greater != '0));
 
   // Interpolation of reported cells, taken or skipped in each axis
@@ -332,29 +373,34 @@ module anm_cover_chk (
   wire doppler_curved = ({1'b0, s1_centre, 1'b0} > ({2'b00, s1_up} + {2'b00, s1_down}));
 
   c_roff_taken :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       kept && s1_inner && range_peak && range_curved);
   c_roff_skipped_edge :
-  cover property (@(posedge clk) disable iff (!rst_n) kept && !s1_inner);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) kept && !s1_inner);
   c_roff_skipped_not_peak :
-  cover property (@(posedge clk) disable iff (!rst_n) kept && s1_inner && !range_peak);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) kept && s1_inner && !range_peak);
   c_roff_skipped_flat :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       kept && s1_inner && range_peak && !range_curved);
   c_doff_taken :
-  cover property (@(posedge clk) disable iff (!rst_n) kept && doppler_peak && doppler_curved);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      kept && doppler_peak && doppler_curved);
   c_doff_skipped_not_peak :
-  cover property (@(posedge clk) disable iff (!rst_n) kept && !doppler_peak);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) kept && !doppler_peak);
   c_doff_skipped_flat :
-  cover property (@(posedge clk) disable iff (!rst_n) kept && doppler_peak && !doppler_curved);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      kept && doppler_peak && !doppler_curved);
 
   // Zero noise and zero CUT
   c_snr_noise_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_noise_zero && !pk_cut_zero);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      pk_valid && pk_noise_zero && !pk_cut_zero);
   c_snr_cut_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_cut_zero && !pk_noise_zero);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      pk_valid && pk_cut_zero && !pk_noise_zero);
   c_snr_both_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_cut_zero && pk_noise_zero);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      pk_valid && pk_cut_zero && pk_noise_zero);
 
   // Estimator by looks by fusion rule, over jobs that complete
   covergroup cg_job @(posedge clk iff (rst_n && done));

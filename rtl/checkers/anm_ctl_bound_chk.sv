@@ -236,46 +236,48 @@ module anm_ctl_bound_chk #(
 
   // Watchdog
   a_watchdog_unwind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_open && budget_set && watch == '0 |=> unwind || job_end || !job_open)
   else $error("watchdog budget spent and the job neither unwinding nor ended");
 
   // Abort and bus error
   a_stop_unwind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_open && stop_seen && stop_age >= 2'(STOP_LAG) |-> unwind || job_end)
   else $error("abort or bus error and the job neither unwinding nor ended");
 
   // Drain
   a_drain_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       unwind && unwind_age >= 3'(TABLE_DRAIN) && all_idle |=> job_end)
   else $error("units idle while unwinding and the job did not end");
 
   // One end per start
   a_start_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_pending)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_start |-> job_pending)
   else $error("job_start without job_pending");
 
   a_start_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !job_open)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_start |-> !job_open)
   else $error("job_start while a job is open");
 
   a_end_open :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> job_open)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_end |-> job_open)
   else $error("job_end with no job open");
 
   a_end_status :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> end_status != `ANM_RES_NONE)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_end |-> end_status != `ANM_RES_NONE)
   else $error("job_end with no status");
 
   // Config errors
   a_bad_job_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) job_open && job_bad |-> !rd0_cmd_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_open && job_bad |-> !rd0_cmd_valid)
   else $error("read command in a job that fails its config check");
 
   a_config_bits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       config_end |-> (cfg_err & checks_compared) == (checks_expected & checks_compared) &&
           cfg_err != '0)
   else
@@ -290,22 +292,22 @@ module anm_ctl_bound_chk #(
     );
 
   a_clean_not_config :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && checks_expected == '0 |-> end_status != `ANM_RES_CONFIG)
   else $error("job that passes every config check ended CONFIG");
 
   a_failed_not_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && checks_expected != '0 |-> end_status != `ANM_RES_DONE)
   else $error("job that fails a config check ended DONE");
 
   a_failed_no_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_open && checks_expected != '0 |-> !job_run && !rd0_cmd_valid)
   else $error("job that fails a config check reached the run state");
 
   a_bad_job_not_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_open && job_bad && job_end |-> end_status != `ANM_RES_DONE)
   else $error("job that fails its config check ended DONE");
 
@@ -417,11 +419,13 @@ module anm_ctl_bound_chk #(
   wire [31:0] frame_drain = (age > last_readback_age + 32'd1) ? age - last_readback_age - 32'd2 : '0;
 
   a_ack_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) map_row_ack |-> job_open && acks_owed != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      map_row_ack |-> job_open && acks_owed != '0)
   else $error("map row ack with no map row owed");
 
   a_done_readbacks :
-  assert property (@(posedge clk) disable iff (!rst_n) done_end |-> readbacks == readback_rows)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      done_end |-> readbacks == readback_rows)
   else
     $error(
         "DONE job ended with %0d of %0d read-back rows",
@@ -453,7 +457,7 @@ module anm_ctl_bound_chk #(
   end
 
   a_test_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_open && blank_job && !unwind && !unwound && acks_seen == pass1_rows && !intf_done |->
         age < last_ack_age + test_time)
   else
@@ -465,7 +469,7 @@ module anm_ctl_bound_chk #(
     );
 
   a_done_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) done_end |-> age <= done_bound(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) done_end |-> age <= done_bound(
       job_cfg, window_rows, cmd_wait_max, ack_gap_max, frame_drain
   ))
   else $error("DONE job ended past its bound");
@@ -473,7 +477,7 @@ module anm_ctl_bound_chk #(
   // A config error ends the job at the check, or after the fold check of a
   // stagger job
   a_config_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       config_end |-> !command_seen && !rd0_cmd_valid && age == config_age)
   else $error("config error end late or after a read command");
 
@@ -505,12 +509,12 @@ module anm_ctl_bound_chk #(
   always_ff @(posedge clk) if (job_start) budget_used <= watchdog_budget;
 
   a_timeout_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && end_status == `ANM_RES_TIMEOUT |-> {1'b0, age} <= {1'b0, budget_used} + drain + 3)
   else $error("TIMEOUT job ended past its bound");
 
   a_stop_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && (end_status == `ANM_RES_ABORTED || end_status == `ANM_RES_BUS) |->
         first_stop_seen && age <= stop_at + drain + 3)
   else $error("ABORTED or BUS job ended past its bound");

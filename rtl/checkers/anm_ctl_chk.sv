@@ -71,64 +71,66 @@ module anm_ctl_chk (
 
   // Start and end
   a_start_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_pending)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_start |-> job_pending)
   else $error("job_start without job_pending");
 
   a_start_once :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !job_open)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_start |-> !job_open)
   else $error("job_start while a job is open");
 
   a_end_once :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> job_open && !job_start)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_end |-> job_open && !job_start)
   else $error("job_end without an open job");
 
   a_end_status :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> end_status != `ANM_RES_NONE)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_end |-> end_status != `ANM_RES_NONE)
   else $error("job_end with no status");
 
   a_cfg_err_config :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       cfg_err != '0 |-> job_end && end_status == `ANM_RES_CONFIG)
   else $error("cfg_err outside a CONFIG job end");
 
   a_busy_open :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_busy == job_open)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ctl_busy == job_open)
   else $error("ctl_busy does not match the open job");
 
   a_timeout_open :
-  assert property (@(posedge clk) disable iff (!rst_n) timeout |-> job_open)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) timeout |-> job_open)
   else $error("timeout outside a job");
 
   // Commands
   a_no_cmd_unwind :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind |-> !rd0_cmd_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) unwind |-> !rd0_cmd_valid)
   else $error("read command during unwind");
 
   a_no_cmd_table :
-  assert property (@(posedge clk) disable iff (!rst_n) table_busy |-> !rd0_cmd_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) table_busy |-> !rd0_cmd_valid)
   else $error("read command while the table copy runs");
 
   a_no_cmd_config :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && end_status == `ANM_RES_CONFIG |-> !command_seen && !rd0_cmd_valid)
   else $error("read command in a job with a config error");
 
   a_no_cmd_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_open |-> !rd0_cmd_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !job_open |-> !rd0_cmd_valid)
   else $error("read command outside a job");
 
   a_copy_first :
-  assert property (@(posedge clk) disable iff (!rst_n) rd0_cmd_valid |-> !sh_wr_en && !kp_wr_en)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rd0_cmd_valid |-> !sh_wr_en && !kp_wr_en)
   else $error("read command before the shadow and k' writes finished");
 
   // A command is withdrawn only when the job starts to unwind
   a_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       rd0_cmd_valid && !rd0_cmd_ready |=> rd0_cmd_valid || unwind)
   else $error("read command dropped before ready");
 
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       rd0_cmd_valid && !rd0_cmd_ready |=> unwind ||
       $stable(
       {rd0_cmd_addr, rd0_cmd_beats, rd0_cmd_tag}
@@ -138,27 +140,28 @@ module anm_ctl_chk (
   // Run state: after the config check and the table copy, never while
   // unwinding, and left only by unwinding or by the job end
   a_run_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_run |-> job_open && ctl_busy && !unwind && !table_busy && !sh_wr_en && !kp_wr_en &&
         !job_clear && !job_end)
   else $error("job_run outside the run state");
 
   a_run_leave :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(job_run) |-> unwind || job_end)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && $fell(job_run) |-> unwind || job_end)
   else $error("job_run fell without unwind or job end");
 
   a_cmd_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) rd0_cmd_valid |-> job_run)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rd0_cmd_valid |-> job_run)
   else $error("read command outside the run state");
 
   a_no_run_config :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && end_status == `ANM_RES_CONFIG |-> !run_seen)
   else $error("run state in a job with a config error");
 
   // The registered last-row flag matches the row it was set with
   a_row_last_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_run |-> gen_row_last_reg == (gen_row_reg == last_row_reg))
   else $error("last-row flag does not match the command row");
 
@@ -191,13 +194,14 @@ module anm_ctl_chk (
   end
 
   a_pass2_gate :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       rd0_cmd_valid && cmd_mapbk && blank_job_reg |->
         intf_done_seen && 32'(pass1_acks) >= pass1_rows)
   else $error("pass-2 read-back before the column tests or the last map row ack of pass 1");
 
   a_intf_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n) job_run && intf_done_seen |-> intf_done)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_run && intf_done_seen |-> intf_done)
   else $error("intf_done fell within a job");
 
   // job_clear is one pulse at the check, and one more at the end of an unwound job
@@ -212,11 +216,12 @@ module anm_ctl_chk (
   end
 
   a_clear_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) job_clear |=> !job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_clear |=> !job_clear)
   else $error("job_clear longer than one cycle");
 
   a_clear_once :
-  assert property (@(posedge clk) disable iff (!rst_n) job_clear && !job_end |-> !clear_seen)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_clear && !job_end |-> !clear_seen)
   else $error("second job_clear before the job end");
 
   // A stagger job copies and runs only once the fold check is done, and its
@@ -224,18 +229,18 @@ module anm_ctl_chk (
   wire stagger_job = job_cfg[`ANM_JOB_ST_MODE];
 
   a_fold_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       stagger_job && (sh_wr_en || kp_wr_en || job_run) |-> st_check_done)
   else $error("stagger job copied or ran before the fold check was done");
 
   a_dres_idle_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end && end_status == `ANM_RES_DONE |-> dres_idle)
   else $error("job ended DONE with dres busy");
 
   // Table port
   a_table_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_rd_en |-> table_busy)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) tbl_rd_en |-> table_busy)
   else $error("table read without table_busy");
 
   // k' table: entries n = 0 to 80 in order, each ceil(K*n/N) for a rank estimator
@@ -270,29 +275,29 @@ module anm_ctl_chk (
   assign kp_want = kp_expected(job_cfg, int'(kp_wr_addr));
 
   a_kp_order :
-  assert property (@(posedge clk) disable iff (!rst_n) kp_wr_en |-> int'(kp_wr_addr) == kp_writes)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      kp_wr_en |-> int'(kp_wr_addr) == kp_writes)
   else $error("k' entry %0d written out of order", $sampled(kp_wr_addr));
 
   a_kp_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       kp_wr_en && rank_job |-> int'(kp_wr_data) == kp_want)
   else $error("k' entry %0d is not ceil(K*n/N) = %0d", $sampled(kp_wr_addr), $sampled(kp_want));
 
   a_kp_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_run) |-> kp_writes == KP_ENTRIES)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && $rose(job_run) |-> kp_writes == KP_ENTRIES)
   else $error("run state after %0d k' entries, not %0d", $sampled(kp_writes), KP_ENTRIES);
 
   // Unwind
   a_unwind_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      unwind
-  ) |-> $past(
-      rd_idle && wr_idle && cm_idle
-  ))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && $fell(unwind) |-> $past(rd_idle && wr_idle && cm_idle))
   else $error("unwind dropped with AXI or clutter map work outstanding");
 
   a_unwind_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(unwind) |-> job_clear && job_end)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && $fell(unwind) |-> job_clear && job_end)
   else $error("unwind ended without job_clear and job_end");
 
 endmodule

@@ -103,10 +103,25 @@ module anm_decide_chk #(
     end
   end
 
+  // Edges since reset. The looks back over LATENCY edges wait for it, so
+  // that none of them reaches the state from before a reset.
+  logic [4:0] reset_age_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_age_reg <= '0;
+    end else if (reset_age_reg != 5'(LATENCY)) begin
+      reset_age_reg <= reset_age_reg + 5'd1;
+    end
+  end
+
+  wire past_valid = (reset_age_reg == 5'(LATENCY));
+
   // The fixed latency is the property, so the long $past is intended
   /* verilator lint_off TICKCOUNT */
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) age_reg == 5'(LATENCY) |-> dc_valid == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      age_reg == 5'(LATENCY) |-> dc_valid == $past(
       ws_valid, LATENCY
   ))
   else $error("decide: cell not at the fixed latency");
@@ -114,7 +129,8 @@ module anm_decide_chk #(
 
   /* verilator lint_off TICKCOUNT */
   a_clutter_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_valid |-> dc_mask == (expected_mask(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      past_valid && dc_valid |-> dc_mask == (expected_mask(
       $past(look_declare, LOOK_TEST_LAG), $past(cm_look_pass, CM_LAG), looks, cm_detect, cm_alone
   ) & ~$past(
       ws_blank, LATENCY
@@ -122,8 +138,8 @@ module anm_decide_chk #(
   else $error("decide: per-look decisions do not follow the clutter map mode");
 
   a_clutter_pool :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dc_valid && pooled |-> dc_fused == (expected_pool(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    past_valid && dc_valid && pooled |-> dc_fused == (expected_pool(
       $past(pool_declare, POOL_TEST_LAG), $past(cm_pool_pass, CM_LAG), cm_detect, cm_alone
   ) && (($past(
       ws_blank, LATENCY
@@ -132,33 +148,38 @@ module anm_decide_chk #(
 
   // Blanking, with the set of the cell taken where it entered
   a_blank_no_declare :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_valid |-> (dc_mask & $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      past_valid && dc_valid |-> (dc_mask & $past(
       ws_blank, LATENCY
   )) == '0)
   else $error("decide: a blanked look declared");
 
   a_blank_pooled :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_valid && pooled && (($past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      past_valid && dc_valid && pooled && (($past(
       ws_blank, LATENCY
   ) & look_set) != '0) |-> !dc_fused)
   else $error("decide: pooled detection in a column with a blanked look");
 
   a_blank_out :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_valid |-> dc_blank == ($past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      past_valid && dc_valid |-> dc_blank == ($past(
       ws_blank, LATENCY
   ) & look_set))
   else $error("decide: dc_blank is not the set of the cell");
 
   // A look gated in k-of-L: it passed its tests, but the blank cleared it
   c_blank_k_of_l_gated :
-  cover property (@(posedge clk) disable iff (!rst_n) dc_valid && !pooled && ((expected_mask(
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      past_valid && dc_valid && !pooled && ((expected_mask(
       $past(look_declare, LOOK_TEST_LAG), $past(cm_look_pass, CM_LAG), looks, cm_detect, cm_alone
   ) & $past(
       ws_blank, LATENCY
   )) != '0));
 
   c_blank_pooled_suppressed :
-  cover property (@(posedge clk) disable iff (!rst_n) dc_valid && pooled && expected_pool(
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      past_valid && dc_valid && pooled && expected_pool(
       $past(pool_declare, POOL_TEST_LAG), $past(cm_pool_pass, CM_LAG), cm_detect, cm_alone
   ) && (($past(
       ws_blank, LATENCY
@@ -166,50 +187,54 @@ module anm_decide_chk #(
   /* verilator lint_on TICKCOUNT */
 
   a_blank_looks :
-  assert property (@(posedge clk) disable iff (!rst_n) ws_valid |-> (ws_blank & ~look_set) == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      ws_valid |-> (ws_blank & ~look_set) == '0)
   else $error("decide: blanked look beyond L");
 
   a_mask_looks :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_valid |-> (dc_mask >> looks) == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dc_valid |-> (dc_mask >> looks) == '0)
   else $error("decide: decision for a look beyond L");
 
   a_k_of_l :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     dc_valid && !pooled && !stagger |-> dc_fused == ($countones(
       dc_mask
   ) >= fuse_k))
   else $error("decide: k-of-L fusion does not match the mask");
 
   a_part_k_of_l :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     dc_valid && dc_fused && !pooled && !stagger |-> int'(dc_snr_l) == $countones(
       dc_mask
   ))
   else $error("decide: participating looks are not the declaring looks");
 
   a_part_pooled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     dc_valid && dc_fused && pooled |-> int'(dc_snr_l) == looks)
   else $error("decide: pooled decision does not count every look");
 
   // Stagger mode: no fusion, look 0 alone in the SNR sums
   a_stagger_fused :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_valid && stagger |-> dc_fused == dc_mask[0])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dc_valid && stagger |-> dc_fused == dc_mask[0])
   else $error("decide: stagger mode fused bit is not look 0's decision");
 
   a_stagger_part :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     dc_valid && stagger |-> dc_snr_l == `ANM_NLOOK_W'(dc_mask[0]))
   else $error("decide: stagger mode SNR does not take look 0 alone");
 
   c_stagger_other_look :
-  cover property (@(posedge clk) disable iff (!rst_n) dc_valid && stagger && !dc_mask[0] &&
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dc_valid && stagger && !dc_mask[0] &&
     dc_mask[`ANM_MAX_LOOKS-1:1] != '0);
 
   // Per-look powers keep the fused powers' delay
   /* verilator lint_off TICKCOUNT */
   a_lp_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     age_reg == 5'(LATENCY) && dc_fp_valid |-> $past(
       ws_fp_valid, LATENCY
   ) && dc_lp_prev == $past(
@@ -223,12 +248,12 @@ module anm_decide_chk #(
   /* verilator lint_on TICKCOUNT */
 
   a_shadow_addr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sh_wr_en && !sh_wr_pooled |-> sh_wr_addr < 9'(`ANM_TROW_ENTRIES))
   else $error("decide: per-look shadow address out of range");
 
   a_shadow_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sh_wr_en && ws_valid))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(sh_wr_en && ws_valid))
   else $error("decide: shadow load while cells are in flight");
 
   // Held datapaths. The job settings are taken at job_clear as the unit takes
@@ -297,30 +322,30 @@ module anm_decide_chk #(
 
   for (genvar l = 0; l < `ANM_MAX_LOOKS; l++) begin : g_held
     a_hold_go_so :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         no_go_so_before_reg |->
         cross_operands[l*CROSS_W+:CROSS_W] === cross_before_reg[l*CROSS_W+:CROSS_W])
     else $error("decide: cross product operands moved outside GO and SO");
 
     a_hold_go_so_halves :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         no_go_so_before_reg |->
         go_so_halves[l*HALVES_W+:HALVES_W] === go_so_before_reg[l*HALVES_W+:HALVES_W])
     else $error("decide: GO and SO halves moved outside GO and SO");
 
     a_hold_weighted :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         no_weighted_before_reg |->
         weighted_halves[l*HALVES_W+:HALVES_W] === weighted_before_reg[l*HALVES_W+:HALVES_W])
     else $error("decide: weighted halves moved outside WCA");
 
     a_hold_cc :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         no_cc_before_reg |-> cc_operands[l*CC_W+:CC_W] === cc_before_reg[l*CC_W+:CC_W])
     else $error("decide: CC sums moved outside CC");
 
     a_hold_os :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         no_os_before_reg |-> os_operands[l*OS_W+:OS_W] === os_before_reg[l*OS_W+:OS_W])
     else $error("decide: os fields moved outside the OS and CMLD estimators");
 
@@ -328,7 +353,7 @@ module anm_decide_chk #(
     // takes the new look count in the cycle after job_clear, so the first
     // registers settle three cycles after it
     a_hold_idle_look :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         age_reg >= 5'd3 && idle_look_before_reg[l] |->
         {
           look_operands[l*LOOK_IN_W+:LOOK_IN_W],
@@ -347,7 +372,7 @@ module anm_decide_chk #(
   end
 
   a_hold_pooled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       no_pooled_before_reg |-> pool_operands === pool_before_reg)
   else $error("decide: pooled sums moved outside a pooled job");
 

@@ -74,12 +74,12 @@ module anm_dres_chk #(
   end
 
   a_check_done_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_known_reg && !job_clear |-> st_check_done == (since_clear_reg >= CHECK_CYCLES))
   else $error("fold check verdict not exactly 16 cycles after job_clear");
 
   a_alias_stagger_only :
-  assert property (@(posedge clk) disable iff (!rst_n) st_alias |-> smode)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) st_alias |-> smode)
   else $error("alias verdict outside stagger mode");
 
   // Look-0 detections in scan order, kept up to the cap
@@ -103,31 +103,33 @@ module anm_dres_chk #(
   end
 
   a_record_in_list_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       dr_valid |-> (records_reg < MAX_CAP) && ({dr_row, dr_col} == listed_reg[records_reg]))
   else $error("resolve record out of list order");
 
   a_records_cover_list :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       dr_frame_end |-> (records_reg == 32'(list_count)) &&
       (32'(list_count) == ((det0_reg < cap) ? det0_reg : 32'(cap))))
   else $error("resolve pass ended with records missing or repeated");
 
   a_list_overflow_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       dr_frame_end |-> list_overflow == (det0_reg > cap))
   else $error("list overflow flag does not match the look-0 detections");
 
   a_one_frame_end :
-  assert property (@(posedge clk) disable iff (!rst_n) dr_frame_end |-> frame_ends_reg == 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dr_frame_end |-> frame_ends_reg == 0)
   else $error("second resolve frame end in one job");
 
   a_records_stagger_only :
-  assert property (@(posedge clk) disable iff (!rst_n) (dr_valid || dr_frame_end) |-> smode && !unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (dr_valid || dr_frame_end) |-> smode && !unwind)
   else $error("resolve output outside a running stagger job");
 
   a_no_record_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) dr_valid |-> frame_ends_reg == 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) dr_valid |-> frame_ends_reg == 0)
   else $error("resolve record after the frame end");
 
   // A record leaves within the window after gather last had room
@@ -141,37 +143,39 @@ module anm_dres_chk #(
   end
 
   a_issue_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> det_room)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) issue |-> det_room)
   else $error("resolve entry started without room in gather");
 
   a_start_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> det_room)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) start |-> det_room)
   else $error("resolve hypotheses started without room in gather");
 
   // At most two entries between the list read and the start, so the entry
   // waiting for the fetch is never overwritten
   a_front_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) front <= 2)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) front <= 2)
   else $error("more than two resolve entries ahead of the hypotheses");
 
   a_wait_not_overwritten :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_arrive && entry_wait |-> fetch_load)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      entry_arrive && entry_wait |-> fetch_load)
   else $error("resolve entry waiting for the fetch overwritten");
 
   a_start_fetched :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> fetch_busy)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) start |-> fetch_busy)
   else $error("resolve hypotheses started without a fetched entry");
 
   a_record_near_room :
-  assert property (@(posedge clk) disable iff (!rst_n) dr_valid |-> since_room_reg < ROOM_WINDOW)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dr_valid |-> since_room_reg < ROOM_WINDOW)
   else $error("resolve record more than 60 cycles after gather had room");
 
   a_entryq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) entryq_push |-> entryq_in_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) entryq_push |-> entryq_in_ready)
   else $error("resolve entry queue overflow");
 
   a_entryq_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) entryq_pop |-> entryq_out_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) entryq_pop |-> entryq_out_valid)
   else $error("resolve result without its list entry");
 
   // Resolve pass bound, counting only cycles in which gather has room
@@ -192,25 +196,26 @@ module anm_dres_chk #(
   end
 
   a_pass_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       pass_on_reg |-> pass_cycles_reg <= list_count * (2 * folds + 32) + 32)
   else $error("resolve pass longer than N0*(2M+32)+32 cycles");
 
   // Idle and unwinding
   a_idle_outside_stagger :
-  assert property (@(posedge clk) disable iff (!rst_n) !smode && !job_clear |-> idle)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !smode && !job_clear |-> idle)
   else $error("resolve unit busy outside stagger mode");
 
   a_idle_after_unwind :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind |=> idle)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) unwind |=> idle)
   else $error("resolve unit not idle after unwinding started");
 
   a_idle_no_record :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !dr_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) idle |-> !dr_valid)
   else $error("resolve record while idle");
 
   a_busy_until_end :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_on_reg && !dr_frame_end |-> !idle)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      pass_on_reg && !dr_frame_end |-> !idle)
   else $error("resolve unit idle before its frame end");
 
   // Looks the job does not resolve keep their products and predictions. The
@@ -231,11 +236,12 @@ module anm_dres_chk #(
     end
 
     a_unused_prod_held :
-    assert property (@(posedge clk) disable iff (!rst_n) off_before_reg |-> prod === prod_before_reg)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+        off_before_reg |-> prod === prod_before_reg)
     else $error("dres: product of look %0d changed in a job without it", l + 1);
 
     a_unused_predict_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         off_before_reg |-> predict === predict_before_reg)
     else $error("dres: prediction of look %0d changed in a job without it", l + 1);
   end
@@ -253,27 +259,32 @@ module anm_dres_chk #(
   end
 
   c_resolved :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && dr_state == `ANM_ST_RESOLVED);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dr_valid && dr_state == `ANM_ST_RESOLVED);
   c_ambiguous :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && dr_state == `ANM_ST_AMBIGUOUS);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dr_valid && dr_state == `ANM_ST_AMBIGUOUS);
   c_unresolved :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && dr_state == `ANM_ST_UNRESOLVED);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      dr_valid && dr_state == `ANM_ST_UNRESOLVED);
   c_fold_positive :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && $signed(dr_fold) > 0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) dr_valid && $signed(dr_fold) > 0);
   c_fold_negative :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && $signed(dr_fold) < 0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) dr_valid && $signed(dr_fold) < 0);
   c_table_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) !job_clear && $rose(table_overflow));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && !job_clear && $rose(table_overflow));
   c_step_minus :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && (step_low != '0));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) dr_valid && (step_low != '0));
   c_step_plus :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && (step_high != '0));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) dr_valid && (step_high != '0));
   c_look_blanked :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_valid && (look_out != '0));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) dr_valid && (look_out != '0));
   c_list_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) !job_clear && $rose(list_overflow));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && !job_clear && $rose(list_overflow));
   c_alias :
-  cover property (@(posedge clk) disable iff (!rst_n) st_check_done && st_alias);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) st_check_done && st_alias);
 
 endmodule
 

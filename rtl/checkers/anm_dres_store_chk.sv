@@ -54,25 +54,25 @@ module anm_dres_store_chk #(
   end
 
   a_slot_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_clear |-> twice == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !job_clear |-> twice == '0)
   else $error("resolve table slot written twice in one job");
 
   // The counts are read a cycle before they are written back
   a_range_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    ins2_valid_reg && ins3_valid_reg |-> ins2_col_reg != ins3_col_reg)
   else $error("resolve table range inserted in two consecutive cells");
 
   a_list_within_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) list_count <= cap)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) list_count <= cap)
   else $error("resolve list holds more entries than the cap");
 
   a_list_one_user :
-  assert property (@(posedge clk) disable iff (!rst_n) !(list_write && list_rd_en))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(list_write && list_rd_en))
   else $error("resolve list written and read in one cycle");
 
   a_d_one_user :
-  assert property (@(posedge clk) disable iff (!rst_n) (slot_write & d_rd_en) == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (slot_write & d_rd_en) == '0)
   else $error("resolve d RAM written and read in one cycle");
 
   // Reads of d and CUT hit slots that hold a detection of this job
@@ -89,11 +89,11 @@ module anm_dres_store_chk #(
   end
 
   a_d_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_clear |-> d_unwritten == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !job_clear |-> d_unwritten == '0)
   else $error("resolve fetch read a slot with no detection");
 
   a_cut_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_clear |-> cut_unwritten == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !job_clear |-> cut_unwritten == '0)
   else $error("resolve CUT read of a slot with no detection");
 
   // Each slot is read at most once in an entry's fetch
@@ -120,25 +120,26 @@ module anm_dres_store_chk #(
   end
 
   a_fetch_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fetched_twice == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fetched_twice == '0)
   else $error("resolve fetch read one slot twice for an entry");
 
   // The tables are read only after the scan's inserts
   a_read_after_inserts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    (table_rd_en || (d_rd_en != '0)) |-> !ins3_valid_reg && (slot_write == '0))
   else $error("resolve table read while an insert is in flight");
 
   a_fetch_load_free :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_load |-> !fetch_busy || fetch_release)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      fetch_load |-> !fetch_busy || fetch_release)
   else $error("resolve fetch loaded while holding an unstarted entry");
 
   a_release_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_release |-> fetch_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fetch_release |-> fetch_ready)
   else $error("resolve candidates taken before the fetch ended");
 
   a_cut_one_user :
-  assert property (@(posedge clk) disable iff (!rst_n) (slot_write & cut_rd_en) == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (slot_write & cut_rd_en) == '0)
   else $error("resolve CUT RAM written and read in one cycle");
 
 endmodule

@@ -92,19 +92,20 @@ module anm_gather_chk (
   );
 
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) detq_in_valid |-> detq_in_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) detq_in_valid |-> detq_in_ready)
   else $error("gather detection queue overflow");
 
   a_kept_within_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) kept_count <= cap)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) kept_count <= cap)
   else $error("gather kept more detections than the cap");
 
   a_record_within_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) record_count <= cap)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) record_count <= cap)
   else $error("gather record count above the cap");
 
   a_record_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_clear |=> (record_count == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      !job_clear |=> (record_count == $past(
       record_count
   )) || (record_count == $past(
       record_count
@@ -112,18 +113,19 @@ module anm_gather_chk (
   else $error("gather record count moved by more than one");
 
   a_overflow_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !overflow && !job_clear |=> !overflow || $past(
       pk_valid && !unwind && kept_count == cap
   ))
   else $error("gather overflow without a detection at the cap");
 
   a_no_request_in_unwind :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind |-> !rd_cmd_valid && !wr_req_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      unwind |-> !rd_cmd_valid && !wr_req_valid)
   else $error("gather request while unwinding");
 
   a_snap_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       take_beat && !unwind |-> snap_last == last_beat)
   else $error("gather snapshot run length is not 24 beats");
 
@@ -164,12 +166,14 @@ module anm_gather_chk (
   end
 
   a_record_known :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound_reg)
+  assert property (@(posedge clk)
+      disable iff (!$sampled(rst_n) || job_clear || unwind || unwound_reg)
       take_record |-> kept_q.size() != 0)
   else $error("gather record without a kept detection");
 
   a_record_blank :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound_reg)
+  assert property (@(posedge clk)
+      disable iff (!$sampled(rst_n) || job_clear || unwind || unwound_reg)
       take_record && kept_q.size() != 0 |->
           record[`ANM_REC_BLANK] == (head.blank & look_set) &&
           record[`ANM_REC_RANGE] == head.col && record[`ANM_REC_DOPPLER] == head.row)
@@ -200,7 +204,8 @@ module anm_gather_chk (
   end
 
   a_record_stagger :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound_reg)
+  assert property (@(posedge clk)
+      disable iff (!$sampled(rst_n) || job_clear || unwind || unwound_reg)
       take_record && kept_q.size() != 0 && stagger |->
           record[`ANM_REC_NACC] == head.nacc && record[`ANM_REC_MATCHED] == head.matched &&
           record[`ANM_REC_STATE] == head.state && record[`ANM_REC_FOLD] == head.fold &&
@@ -208,7 +213,8 @@ module anm_gather_chk (
   else $error("gather stagger record fields differ from the resolved entry");
 
   a_record_normal :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || unwound_reg)
+  assert property (@(posedge clk)
+      disable iff (!$sampled(rst_n) || job_clear || unwind || unwound_reg)
       take_record && !stagger |-> record[`ANM_REC_NACC] == '0 && record[`ANM_REC_MATCHED] == '0 &&
           record[`ANM_REC_STATE] == '0)
   else $error("gather stagger fields set outside stagger mode");
@@ -227,16 +233,18 @@ module anm_gather_chk (
   end
 
   a_match_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       normal_before_reg |-> {iss_matched, iss_match_d, iss_match_step} ===
       {matched_before_reg, match_d_before_reg, match_step_before_reg})
   else $error("gather: matched cell fields changed outside stagger mode");
 
   c_record_stagger :
-  cover property (@(posedge clk) disable iff (!rst_n) take_record && stagger && head.matched != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      take_record && stagger && head.matched != '0);
 
   c_record_blank :
-  cover property (@(posedge clk) disable iff (!rst_n) take_record && record[`ANM_REC_BLANK] != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      take_record && record[`ANM_REC_BLANK] != '0);
 
   // Write beats never run ahead of the requests that carry them
   localparam int BeatCountW = 24;
@@ -258,7 +266,7 @@ module anm_gather_chk (
   end
 
   a_data_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       wr_data_valid |-> beats_sent < beats_requested)
   else $error("write beat offered before its request was taken");
 

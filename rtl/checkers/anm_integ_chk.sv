@@ -59,36 +59,37 @@ module anm_integ_chk (
 
   // Queue reservation
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) round_valid_reg |-> queue_in_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) round_valid_reg |-> queue_in_ready)
   else $error("integ word arrived at a full queue");
 
   a_reserved_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved_reg <= 3'd4 && queue_count <= reserved_reg)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      reserved_reg <= 3'd4 && queue_count <= reserved_reg)
   else $error("integ reservation count out of range");
 
   // Word retires only once both consumers have it
   a_retire_both :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       retire |-> (!rb_valid || rb_ready) && (!mw_valid || mw_ready))
   else $error("integ word retired before both consumers took it");
 
   // Input stream
   a_cube_sink :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       cube_valid |-> cube_tag[`ANM_RTAG_SINK] == `ANM_SINK_CUBE)
   else $error("integ got a beat not tagged for the cube sink");
 
   a_run_whole_cells :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       cube_valid && cube_ready && cube_last |-> beat_reg == 5'd23)
   else $error("integ run ended inside a cell");
 
   a_no_accept_unwind :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind |-> !cube_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) unwind |-> !cube_ready)
   else $error("integ accepted a beat during unwind");
 
   a_idle_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !rb_valid && !mw_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) idle |-> !rb_valid && !mw_valid)
   else $error("integ idle with a word pending");
 
   // Blanking job: rowbuf reads the maps back, so the words go to the map
@@ -104,27 +105,23 @@ module anm_integ_chk (
   end
 
   a_blank_no_rb :
-  assert property (@(posedge clk) disable iff (!rst_n) blank_job_reg |-> !rb_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) blank_job_reg |-> !rb_valid)
   else $error("integ offered a word to rowbuf in a blanking job");
 
   a_blank_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       blank_job_reg && mw_valid && mw_ready |-> retire)
   else $error("integ word of a blanking job waited after the map writer took it");
 
   // Saturation count
   a_sat_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      job_clear
-  ) |-> sat_count == $past(
-      sat_count
-  ) || sat_count == $past(
-      sat_count
-  ) + 1'b1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && !$past(job_clear) |->
+        sat_count == $past(sat_count) || sat_count == $past(sat_count) + 1'b1)
   else $error("integ saturation count jumped");
 
   a_sat_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) job_clear |=> sat_count == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_clear |=> sat_count == '0)
   else $error("integ saturation count not cleared");
 
 endmodule

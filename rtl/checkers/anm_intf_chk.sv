@@ -68,38 +68,40 @@ module anm_intf_chk #(
 
   // Word order
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) take_word |-> inq_in_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) take_word |-> inq_in_ready)
   else $error("interference word queue overflow");
 
   a_word_look :
-  assert property (@(posedge clk) disable iff (!rst_n) take_word |-> mw_look == in_look)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) take_word |-> mw_look == in_look)
   else $error("map word of look %0d, expected look %0d", mw_look, in_look);
 
   a_word_row_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       take_word |-> mw_row_end == (in_col + 1'b1 == range))
   else $error("map word row end out of step with the column count");
 
   a_no_word_after_pass :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind)
       mw_fire && active && !stopped |-> !pass_done)
   else $error("map word after the last row of pass 1");
 
   // Done, flags and count
   a_done_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !active |-> !intf_done)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !active |-> !intf_done)
   else $error("interference tests done in an Off job");
 
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n) intf_done && !job_clear |=> intf_done)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      intf_done && !job_clear |=> intf_done)
   else $error("interference done dropped before the clear");
 
   a_flags_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) intf_done && !job_clear |=> $stable(flags))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      intf_done && !job_clear |=> $stable(flags))
   else $error("flags changed after the tests completed");
 
   a_blank_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       intf_done |-> int'(blank_count) == $countones(
       flags
   ))
@@ -111,7 +113,7 @@ module anm_intf_chk #(
   end
 
   a_lookup_unused_looks :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
       rst_n
   ) |-> (bl_flags & ~$past(
       look_used
@@ -119,7 +121,7 @@ module anm_intf_chk #(
   else $error("flag of an unused look");
 
   a_lookup_off :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
       rst_n
   ) && !$past(
       active
@@ -127,7 +129,7 @@ module anm_intf_chk #(
   else $error("flag lookup in an Off job");
 
   a_lookup_outside :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
       rst_n
   ) && $past(
       bl_col >= range
@@ -136,18 +138,19 @@ module anm_intf_chk #(
 
   // Mask writes
   a_no_mask_off :
-  assert property (@(posedge clk) disable iff (!rst_n) iw_req_valid |-> active && intf_done)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      iw_req_valid |-> active && intf_done)
   else $error("mask request outside a tested blanking job");
 
   a_mask_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) iw_req_valid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) iw_req_valid |->
       iw_req_beats == `ANM_BEATS_W'(`ANM_IF_MASK_BEATS) &&
       iw_req_addr - mask_base < `ANM_ADDR_W'(64 * int'(looks)) &&
       iw_req_addr[5:0] == mask_base[5:0])
   else $error("mask request shape or address");
 
   a_no_request_in_unwind :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind |-> !iw_req_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) unwind |-> !iw_req_valid)
   else $error("mask request while unwinding");
 
   // Beats never run ahead of their requests, and acks never ahead of either
@@ -168,16 +171,16 @@ module anm_intf_chk #(
   end
 
   a_data_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       iw_data_valid |-> beats_sent < `ANM_IF_MASK_BEATS * requests)
   else $error("mask beat offered before its request was taken");
 
   a_acks :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) acks <= requests)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear) acks <= requests)
   else $error("mask ack without a request");
 
   a_idle_acked :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear || unwind || stopped)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear || unwind || stopped)
       intf_idle |-> acks == requests && beats_sent == `ANM_IF_MASK_BEATS * requests)
   else $error("idle with mask writes outstanding");
 
@@ -198,30 +201,33 @@ module anm_intf_chk #(
   end
 
   a_floor_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       not_absolute_before_reg |-> floors === floors_before_reg)
   else $error("intf: floor moved in a job that is not Absolute");
 
   a_sum_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) off_before_reg |-> rmw_operands === rmw_before_reg)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      off_before_reg |-> rmw_operands === rmw_before_reg)
   else $error("intf: column sum operands moved in a job without blanking");
 
   // Cover points
   c_absolute_done :
-  cover property (@(posedge clk) disable iff (!rst_n) intf_done && mode == `ANM_IF_ABSOLUTE);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      intf_done && mode == `ANM_IF_ABSOLUTE);
   c_cross_done :
-  cover property (@(posedge clk) disable iff (!rst_n) intf_done && mode == `ANM_IF_CROSS);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) intf_done && mode == `ANM_IF_CROSS);
   c_off_words :
-  cover property (@(posedge clk) disable iff (!rst_n) mw_fire && mode == `ANM_IF_OFF);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) mw_fire && mode == `ANM_IF_OFF);
   c_every_column :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       intf_done && int'(blank_count) == int'(looks) * int'(range));
   c_no_column :
-  cover property (@(posedge clk) disable iff (!rst_n) intf_done && blank_count == '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) intf_done && blank_count == '0);
   c_mask_unwind :
-  cover property (@(posedge clk) disable iff (!rst_n) unwind && acks < requests);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) unwind && acks < requests);
   c_queue_burst :
-  cover property (@(posedge clk) disable iff (!rst_n) take_word ##1 take_word ##1 take_word);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      take_word ##1 take_word ##1 take_word);
 
 endmodule
 
@@ -295,12 +301,14 @@ module anm_intf_test_chk (
   end
 
   a_column_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) no_column_before_reg |-> sums === sums_before_reg)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      no_column_before_reg |-> sums === sums_before_reg)
   else $error("intf: column test sums moved without a column");
 
   for (genvar g = 0; g < `ANM_MAX_LOOKS; g++) begin : g_look_hold
     a_look_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) !look_used[g] |=> z[g*ZW+:ZW] == '0)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+        !look_used[g] |=> z[g*ZW+:ZW] == '0)
     else $error("intf: column test Z of look %0d moved beyond the job's looks", g);
   end
 

@@ -75,32 +75,35 @@ module anm_os_chk (
 
   // Step layout
   a_first_col :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_valid |-> sc_first == (sc_lead_col == '0))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      sc_valid |-> sc_first == (sc_lead_col == '0))
   else $error("os: sc_first not on lead column 0");
 
   a_last_col :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sc_valid |-> sc_last == (col == range_size - 1 + span))
   else $error("os: sc_last not on the last lead column");
 
   a_lead_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_valid |-> sc_lead_valid == (col < range_size))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      sc_valid |-> sc_lead_valid == (col < range_size))
   else $error("os: sc_lead_valid does not match the lead column");
 
   a_col_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sc_valid && !sc_first |-> open_reg && sc_lead_col == prev_col_reg + 1'b1)
   else $error("os: lead column does not follow the previous step");
 
   a_no_step_at_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sc_valid && job_clear))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(sc_valid && job_clear))
   else $error("os: scan step during job_clear");
 
   // Fixed latency, in the jobs that read the bundle
   // The fixed latency is the property, so the long $past is intended
   /* verilator lint_off TICKCOUNT */
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet_reg == 5'(LATENCY) |-> look_valid[0] == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      quiet_reg == 5'(LATENCY) |-> look_valid[0] == $past(
       sc_valid && col >= span && look_mask[0], LATENCY
   ))
   else $error("os: bundle not at the fixed latency");
@@ -108,7 +111,8 @@ module anm_os_chk (
 
   // A step reaches the windows of the looks the job ranks and no others
   a_window_step :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet_reg != '0 |-> window_step == ($past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && $past(rst_n, 2) && quiet_reg != '0 |-> window_step == ($past(
       sc_valid, 2
   ) ? look_mask : '0))
   else $error("os: a window steps in a look the job does not rank, or misses a step");
@@ -116,13 +120,15 @@ module anm_os_chk (
   // A look's window takes the lead cell only when it is in the map and not
   // blanked for that look
   a_window_blank :
-  assert property (@(posedge clk) disable iff (!rst_n) window_step != '0 |-> ((window_lead_valid ^ $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && $past(rst_n, 2) && window_step != '0 |-> ((window_lead_valid ^ $past(
       sc_lead_valid ? ~sc_lead_blank : '0, 2
   )) & window_step) == '0)
   else $error("os: window takes a blanked or missing lead cell, or drops a valid one");
 
   a_looks_together :
-  assert property (@(posedge clk) disable iff (!rst_n) look_valid == '0 || look_valid == look_mask)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      look_valid == '0 || look_valid == look_mask)
   else
     $error("os: looks deliver their bundles in different cycles, or a look the job does not read");
 
@@ -154,7 +160,7 @@ module anm_os_chk (
   /* verilator lint_on UNUSEDSIGNAL */
 
   a_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] |-> counts_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) look_valid[0] |-> counts_ok)
   else $error("os: n or k' out of range, or k' different for the same n");
 
 endmodule
@@ -322,27 +328,27 @@ module anm_os_window_chk #(
   end
 
   a_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n) sorted_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) sorted_ok)
   else $error("os window: slots out of order");
 
   a_content :
-  assert property (@(posedge clk) disable iff (!rst_n) content_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) content_ok)
   else $error("os window: slots do not hold exactly the span");
 
   a_live :
-  assert property (@(posedge clk) disable iff (!rst_n) live_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) live_ok)
   else $error("os window: live slots are not the valid cells of the span");
 
   a_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) pending_ok)
   else $error("os window: pending step lost or changed");
 
   a_lower :
-  assert property (@(posedge clk) disable iff (!rst_n) lower_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) lower_ok)
   else $error("os window: insert compare does not match the slots");
 
   a_removed :
-  assert property (@(posedge clk) disable iff (!rst_n) removed_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) removed_ok)
   else $error("os window: oldest cell not found where the removal expects it");
 
 endmodule
@@ -364,12 +370,13 @@ module anm_os_select_chk #(
 );
 
   a_split_found :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     s3_valid_reg && s3_kp_reg <= s3_n_reg |-> split_any)
   else $error("os select: no split of k' between the range and Doppler words is right");
 
   a_split_one :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_reg |-> $onehot0(split_first))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s3_valid_reg |-> $onehot0(split_first))
   else $error("os select: more than one split taken");
 
 endmodule
@@ -684,41 +691,45 @@ module anm_os_rank_chk #(
   end
 
   a_rank_arms :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sc_valid && two_d |->
         arm_a_count == td && arm_b_count == td && (sc_arm_a_mask & sc_arm_b_mask) == '0)
   else $error("os rank: Doppler arm masks do not hold Td slots each");
 
   a_rank_window :
-  assert property (@(posedge clk) disable iff (!rst_n) window_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) window_ok)
   else $error("os rank: window does not hold each training column of the CUT once");
 
   a_rank_blank :
-  assert property (@(posedge clk) disable iff (!rst_n) blank_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) blank_ok)
   else $error("os rank: a blanked training cell is live or an unblanked one is void");
 
   a_rank_bundle :
-  assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] |-> fill_reg != 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) look_valid[0] |-> fill_reg != 0)
   else $error("os rank: bundle with no CUT behind it");
 
   a_rank_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_reg < DEPTH)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fill_reg < DEPTH)
   else $error("os rank: more CUTs in flight than the cell latency allows");
 
   a_rank_n :
-  assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] && head_ranked |-> n_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      look_valid[0] && head_ranked |-> n_ok)
   else $error("os rank: n is not the number of training words");
 
   a_rank_kp :
-  assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] && head_ranked |-> kp_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      look_valid[0] && head_ranked |-> kp_ok)
   else $error("os rank: k' is not ceil(K*n/N)");
 
   a_rank_kth :
-  assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] && head_ranked |-> kth_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      look_valid[0] && head_ranked |-> kth_ok)
   else $error("os rank: k'-th smallest does not split the training words at k'");
 
   a_rank_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) look_valid[0] && head_ranked |-> sum_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      look_valid[0] && head_ranked |-> sum_ok)
   else $error("os rank: sum is not the sum of the k' smallest training words");
 
   // Split tests of look 0 as the split sees them. A list's plus-infinity
@@ -796,73 +807,73 @@ module anm_os_rank_chk #(
 
   // Split taken, by position
   c_split_00 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[0]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[0]);
   c_split_01 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[1]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[1]);
   c_split_02 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[2]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[2]);
   c_split_03 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[3]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[3]);
   c_split_04 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[4]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[4]);
   c_split_05 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[5]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[5]);
   c_split_06 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[6]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[6]);
   c_split_07 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[7]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[7]);
   c_split_08 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[8]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[8]);
   c_split_09 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[9]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[9]);
   c_split_10 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[10]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[10]);
   c_split_11 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[11]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[11]);
   c_split_12 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[12]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[12]);
   c_split_13 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[13]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[13]);
   c_split_14 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[14]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[14]);
   c_split_15 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[15]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[15]);
   c_split_16 :
-  cover property (@(posedge clk) disable iff (!rst_n) taken_valid && taken_any[16]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) taken_valid && taken_any[16]);
 
   // Infinite ranks
   c_plus_range_lag_edge :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     split_valid && plus_range && lag_cut && !lead_cut);
   c_plus_range_lead_edge :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     split_valid && plus_range && lead_cut && !lag_cut);
   c_plus_range_inside :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     split_valid && plus_range && !lag_cut && !lead_cut);
   c_plus_range_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) split_valid && plus_saturated);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) split_valid && plus_saturated);
   c_plus_doppler_end :
-  cover property (@(posedge clk) disable iff (!rst_n) split_valid && plus_doppler);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) split_valid && plus_doppler);
   c_plus_doppler_sort :
-  cover property (@(posedge clk) disable iff (!rst_n) split_valid && dead_over_saturated);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) split_valid && dead_over_saturated);
   c_minus_range :
-  cover property (@(posedge clk) disable iff (!rst_n) split_valid && minus_range);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) split_valid && minus_range);
   c_split_tie :
-  cover property (@(posedge clk) disable iff (!rst_n) split_valid && right_splits > 1);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) split_valid && right_splits > 1);
 
   // 2D estimators with and without Doppler words
   c_os2d_td0 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     look_valid[0] && job_cfg[`ANM_JOB_EST] == `ANM_EST_OS2D && td == 0);
   c_os2d_td :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     look_valid[0] && job_cfg[`ANM_JOB_EST] == `ANM_EST_OS2D && td > 0);
   c_cmld2d_td0 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     look_valid[0] && job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD2D && td == 0);
   c_cmld2d_td :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     look_valid[0] && job_cfg[`ANM_JOB_EST] == `ANM_EST_CMLD2D && td > 0);
 
 endmodule
@@ -1034,29 +1045,32 @@ module anm_os_hold_chk #(
   end
 
   a_hold_unranked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     settled && !ranked |-> !shared_moved && range_moved == '0)
   else $error("os hold: windows, select or stage registers move in a job that does not rank");
 
   a_hold_doppler :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && !doppler |-> doppler_moved == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      settled && !doppler |-> doppler_moved == '0)
   else
     $error(
         "os hold: Doppler column, arms, sort or split moves outside the 2D jobs with Doppler words"
     );
 
   a_hold_looks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     settled && ranked |-> ((range_moved | doppler_moved) & ~look_used) == '0)
   else $error("os hold: a look at or above the job's look count moves");
 
   // The held paths are seen held and the used ones seen moving
   c_hold_unranked :
-  cover property (@(posedge clk) disable iff (!rst_n) settled && !ranked && shared_was_reg != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      settled && !ranked && shared_was_reg != '0);
   c_hold_doppler_1d :
-  cover property (@(posedge clk) disable iff (!rst_n) settled && ranked && !doppler && range_moved[0]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      settled && ranked && !doppler && range_moved[0]);
   c_hold_looks :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     settled && doppler && !look_used[LOOKS-1] && doppler_moved[0]);
 
 endmodule

@@ -66,6 +66,20 @@ module anm_peak_chk (
     end
   end
 
+  // Edges since reset. The looks back over LATENCY edges wait for it, so
+  // that none of them reaches the state from before a reset.
+  logic [4:0] reset_age_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_age_reg <= '0;
+    end else if (reset_age_reg != 5'(LATENCY)) begin
+      reset_age_reg <= reset_age_reg + 5'd1;
+    end
+  end
+
+  wire past_valid = (reset_age_reg == 5'(LATENCY));
+
   always_ff @(posedge clk) begin
     if (!rst_n || job_clear) begin
       started_reg          <= 1'b0;
@@ -88,28 +102,28 @@ module anm_peak_chk (
 
   // Cells arrive in scan order
   a_scan_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       dc_valid && started_reg && !job_clear |->
           (last_was_row_end_reg ? (dc_col == '0 && dc_row == last_row_reg + 1'b1)
                                 : (dc_row == last_row_reg && dc_col == last_col_reg + 1'b1)))
   else $error("peak input out of scan order");
 
   a_first_cell :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       dc_valid && !started_reg && !job_clear |-> dc_row == '0 && dc_col == '0)
   else $error("peak frame does not start at cell (0, 0)");
 
   a_reported_declared :
-  assert property (@(posedge clk) disable iff (!rst_n) reported_reg <= declared_reg)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) reported_reg <= declared_reg)
   else $error("peak reported more cells than were declared");
 
   a_one_frame_end :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       pk_frame_end |-> !frame_end_seen_reg)
   else $error("peak frame end raised twice");
 
   a_offset_range :
-  assert property (@(posedge clk) disable iff (!rst_n) pk_valid |-> $signed(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) pk_valid |-> $signed(
       pk_roff
   ) <= HALF_BIN && $signed(
       pk_roff
@@ -149,25 +163,25 @@ module anm_peak_chk (
   wire neighbour_differs = left_differs || right_differs;
 
   a_column_set_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       dc_valid && column_known[dc_col] |-> column_set[dc_col] == dc_blank)
   else $error("peak blanked set of column %0d changed within the job", dc_col);
 
   // The powers of column r came one step ahead of cell r, with their set
   a_fp_set_is_cut_set :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       dc_valid && fp_seen_reg |-> fp_set_reg == dc_blank)
   else $error("peak fused powers of the CUT column carry another blanked set");
 
   a_right_set_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       dc_valid && !dc_row_last && column_known[dc_col+1'b1] |->
           column_set[dc_col+1'b1] == dc_fp_blank)
   else $error("peak blanked set of the right neighbour changed within the job");
 
   /* verilator lint_off TICKCOUNT */
   a_blank_record :
-  assert property (@(posedge clk) disable iff (!rst_n) pk_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) past_valid && pk_valid |-> $past(
       dc_valid, LATENCY
   ) && pk_blank == $past(
       dc_blank, LATENCY
@@ -177,19 +191,20 @@ module anm_peak_chk (
   else $error("peak record blank set is not that of its cell");
 
   a_roff_neighbour_set :
-  assert property (@(posedge clk) disable iff (!rst_n) pk_valid && !stagger && $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      past_valid && pk_valid && !stagger && $past(
       neighbour_differs, LATENCY
   ) |-> pk_roff == '0)
   else $error("peak range offset beside a neighbour with another blanked set");
 
   c_roff_forced :
-  cover property (@(posedge clk) disable iff (!rst_n) pk_valid && $past(
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) past_valid && pk_valid && $past(
       neighbour_differs && (dc_col != '0) && !dc_row_last, LATENCY
   ));
   /* verilator lint_on TICKCOUNT */
 
   c_filter_neighbour_ignored :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       dc_valid && dc_fused && filter && neighbour_differs);
 
   // Stagger mode: look 0's range offset needs both range neighbours, neither
@@ -201,7 +216,8 @@ module anm_peak_chk (
 
   /* verilator lint_off TICKCOUNT */
   a_roff_stagger :
-  assert property (@(posedge clk) disable iff (!rst_n) pk_det[0] && stagger && $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      past_valid && pk_det[0] && stagger && $past(
       roff_skipped_look0, LATENCY
   ) |-> pk_roff == '0)
   else $error("peak look 0 range offset beside a neighbour blanked for look 0");
@@ -209,17 +225,18 @@ module anm_peak_chk (
 
   // Per-look detections
   a_det_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pk_valid == (pk_det != '0))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) pk_valid == (pk_det != '0))
   else $error("peak pk_valid is not the OR of pk_det");
 
   a_det_normal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_known_reg && !stagger |-> pk_det[`ANM_MAX_LOOKS-1:1] == '0)
   else $error("peak detection of a look beyond 0 outside stagger mode");
 
   /* verilator lint_off TICKCOUNT */
   a_det_declared :
-  assert property (@(posedge clk) disable iff (!rst_n) pk_valid && stagger |-> (pk_det & ~$past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      past_valid && pk_valid && stagger |-> (pk_det & ~$past(
       dc_mask, LATENCY
   )) == '0)
   else $error("peak detection of a look that did not declare the cell");
@@ -314,7 +331,7 @@ module anm_peak_chk (
 
   /* verilator lint_off TICKCOUNT */
   a_det_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_known_reg && stagger && age_reg == 5'(LATENCY) |-> pk_det == $past(
       want_det, LATENCY
   ))
@@ -322,23 +339,23 @@ module anm_peak_chk (
   /* verilator lint_on TICKCOUNT */
 
   c_look_only :
-  cover property (@(posedge clk) disable iff (!rst_n) stagger && pk_valid && !pk_det[0]);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) stagger && pk_valid && !pk_det[0]);
 
   c_lane_blank_left_out :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       stagger && filter && (want_det & blank_left_out & ~`ANM_MAX_LOOKS'(1)) != '0);
 
   c_lane_tie_suppressed :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       stagger && filter && (tie_only & ~`ANM_MAX_LOOKS'(1)) != '0);
 
   a_cut_zero_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       pk_valid && pk_cut_zero |-> pk_snr == `ANM_SNR_MIN)
   else $error("peak zero CUT sum without the smallest SNR code");
 
   a_noise_zero_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       pk_valid && pk_noise_zero && !pk_cut_zero |-> pk_snr == `ANM_SNR_MAX)
   else $error("peak zero noise sum without the largest SNR code");
 

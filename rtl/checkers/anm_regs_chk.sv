@@ -65,56 +65,58 @@ module anm_regs_chk #(
   else $error("PREADY high in reset");
 
   a_pready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pready))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !$isunknown(pready))
   else $error("PREADY unknown");
 
   a_pslverr_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready && psel && penable)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      pslverr |-> pready && psel && penable)
   else $error("PSLVERR outside a completing access");
 
   a_table_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       psel && penable && paddr == `ANM_REG_TABLE_DATA && table_busy && !table_rd_pending
       |-> !pready)
   else $error("TABLE_DATA answered while the sequencer owns the table");
 
   a_other_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       psel && penable && paddr != `ANM_REG_TABLE_DATA |-> pready)
   else $error("wait state on a register other than TABLE_DATA");
 
   // Queues
   a_jobq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) jobq_count <= QUEUE_FULL)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) jobq_count <= QUEUE_FULL)
   else $error("job queue count above its depth");
 
   a_resq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) resq_count <= QUEUE_FULL)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) resq_count <= QUEUE_FULL)
   else $error("result queue count above its depth");
 
   a_start_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> jobq_count != 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_start |-> jobq_count != 0)
   else $error("job_start with an empty job queue");
 
   a_result_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> resq_count < QUEUE_FULL)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_end |-> resq_count < QUEUE_FULL)
   else $error("job ended into a full result queue");
 
   a_abort_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_req |-> jobq_count <= 1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) abort_req |-> jobq_count <= 1)
   else $error("job queue not emptied by abort");
 
   // Error capture: the first error of a job, the read side when both fail
   // at once, with the source code as the unit gave it
   a_err_source_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !job_start && !err_valid && rd_err_valid |=> err_valid && err_source == $past(
       rd_err_source
   ))
   else $error("read error source not captured");
 
   a_err_source_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !job_start && !err_valid && !rd_err_valid && wr_err_valid |=>
         err_valid && err_source == $past(
       wr_err_source
@@ -122,14 +124,15 @@ module anm_regs_chk #(
   else $error("write error source not captured");
 
   a_err_source_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !job_start && err_valid |=> err_valid && $stable(
       err_source
   ))
   else $error("captured error replaced before the next job");
 
   a_err_source_code :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_source <= `ANM_ERR_SRC_MASK)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      err_valid |-> err_source <= `ANM_ERR_SRC_MASK)
   else $error("error source code out of range");
 
   // Interference and stagger staging registers: a model of each, reset to 0
@@ -178,41 +181,42 @@ module anm_regs_chk #(
 
   for (genvar i = 0; i < IF_REGS; i++) begin : g_if_reg
     a_if_readback :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         apb_read_ok && 32'(paddr) == if_addr[i] |-> prdata == if_model[i])
     else $error("register %h read %h, expected %h", paddr, prdata, if_model[i]);
 
     a_if_writable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         apb_done && 32'(paddr) == if_addr[i] |-> !pslverr || (pwrite && pstrb != 4'hF))
     else $error("full write or read of register %h answered PSLVERR", paddr);
   end
 
   a_look_word7_unmapped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       apb_done && paddr[15:7] == 9'(`ANM_REG_LOOK0 >> 7) && paddr[4:0] == 5'h1C |-> pslverr)
   else $error("offset 0x1C of a look block answered without PSLVERR");
 
   a_stagger_gap_unmapped :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_done && paddr == 16'h017C |-> pslverr)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      apb_done && paddr == 16'h017C |-> pslverr)
   else $error("offset 0x17C answered without PSLVERR");
 
   // Match table overflow, sampled at job end and never for a CONFIG result
   a_result_tovf :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end |-> result_tovf == (table_overflow && end_status != `ANM_RES_CONFIG))
   else $error("result TOVF is not the table overflow sampled at job end");
 
   // Result blanking fields, sampled at job end
   a_result_blank :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       job_end |-> result_blank == (blank_tested && end_status != `ANM_RES_CONFIG) &&
           result_nblank == (result_blank ? blank_count : '0))
   else $error("result blank fields are not those sampled at job end");
 
   // Interrupt and table port
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
       rst_n
   ) |-> irq == $past(
       |(irq_status & irq_en)
@@ -220,7 +224,7 @@ module anm_regs_chk #(
   else $error("irq does not follow IRQ_STATUS and IRQ_EN");
 
   a_table_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_rd_en |-> table_busy)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) tbl_rd_en |-> table_busy)
   else $error("sequencer table read without table_busy");
 
 endmodule

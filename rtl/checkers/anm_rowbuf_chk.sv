@@ -93,7 +93,7 @@ module anm_rowbuf_chk #(
 
   // Tags agree with our own counts
   a_fill_tags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       fill_valid && fill_ready |->
         fill_look == fill_look_reg && fill_row_end == (fill_col_reg + 1'b1 == range_reg))
   else $error("rowbuf fill word look or row end disagrees with the count");
@@ -116,37 +116,37 @@ module anm_rowbuf_chk #(
   end
 
   a_mapbk_tags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       mapbk_valid && mapbk_ready |->
         mapbk_tag[`ANM_RTAG_SINK] == `ANM_SINK_MAPBK &&
         mapbk_tag[`ANM_RTAG_LOOK] == back_look_reg && mapbk_last == back_row_end)
   else $error("rowbuf read-back beat tag or last disagrees with the count");
 
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fill_ready && mapbk_ready))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(fill_ready && mapbk_ready))
   else $error("rowbuf ready to both fill sources");
 
   // Slot ownership: writes go only to a slot that is not held, scans read
   // only held slots, and a slot never serves the fill and a scan at once
   a_write_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       fill_port_active |-> (fill_slot_reg & slot_is_full) == '0)
   else $error("rowbuf fill wrote a held slot");
 
   a_scan_reads_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       step_fire |-> (window_rot_reg & ~slot_is_full) == '0)
   else $error("rowbuf scan step with an incomplete window");
 
   a_port_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       fill_port_active |->
         (fill_slot_reg & ((cut_rot_reg & {SLOTS{lead_read}}) |
                           (window_rot_reg & {SLOTS{col_read}}))) == '0)
   else $error("rowbuf slot port claimed by fill and scan");
 
   a_fill_slot_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot(fill_slot_reg))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot(fill_slot_reg))
   else $error("rowbuf fill slot pointer not one-hot");
 
   // Independent owner record: the fill index that each slot last took a
@@ -188,7 +188,7 @@ module anm_rowbuf_chk #(
   endfunction
 
   a_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n) step_fire |-> window_owned(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) step_fire |-> window_owned(
       scan_row_reg, window_rot_reg, base_rot_reg, owned_reg, owner_reg
   ))
   else $error("rowbuf window slot overwritten before its last scan");
@@ -212,7 +212,7 @@ module anm_rowbuf_chk #(
   endfunction
 
   a_reuse_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       slot_write != '0 |-> reuse_safe(
       slot_write, owned_reg, owner_reg, fill_index_reg, scan_row_reg, scan_done
   ))
@@ -225,35 +225,38 @@ module anm_rowbuf_chk #(
   end
 
   a_step_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       step_fire |-> {1'b0, fill_index_reg} > {1'b0, FILL_W'(scan_row_reg)} + {1'b0, window_span_reg})
   else $error("rowbuf step before its window is filled");
 
   a_cut_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) step_fire |-> (cut_rot_reg & ~window_rot_reg) == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      step_fire |-> (cut_rot_reg & ~window_rot_reg) == '0)
   else $error("rowbuf CUT slot outside the window");
 
   a_done_row :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       scan_done |-> {1'b0, scan_row_reg} == {1'b0, last_row_reg} + 1'b1)
   else $error("rowbuf scan done before the last row");
 
   a_step_row :
-  assert property (@(posedge clk) disable iff (!rst_n) step_fire |-> scan_row_reg <= last_row_reg)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      step_fire |-> scan_row_reg <= last_row_reg)
   else $error("rowbuf step past the last row");
 
   // Flow
   a_step_room :
-  assert property (@(posedge clk) disable iff (!rst_n) step_fire |-> det_room && !unwind)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) step_fire |-> det_room && !unwind)
   else $error("rowbuf step without room");
 
   a_end_free :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       scan_done |-> slots_free && fill_index_reg == fill_total_reg)
   else $error("rowbuf slots still held or fill short at frame end");
 
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !sc_valid && !write_phase_reg)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      idle |-> !sc_valid && !write_phase_reg)
   else $error("rowbuf idle with work in flight");
 
   // Clutter map steps. A step whose CUT column r = lead - Tr - Gr lies in
@@ -270,11 +273,13 @@ module anm_rowbuf_chk #(
   assign doppler = int'(job_cfg[`ANM_JOB_DOPPLER]);
 
   a_cm_room :
-  assert property (@(posedge clk) disable iff (!rst_n) step_fire && cut_in_map |-> cm_room)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      step_fire && cut_in_map |-> cm_room)
   else $error("rowbuf step with its CUT in the map issued without cm_room");
 
   a_cm_step :
-  assert property (@(posedge clk) disable iff (!rst_n) cm_step == (step_fire && cut_in_map))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      cm_step == (step_fire && cut_in_map))
   else $error("rowbuf cm_step does not match the issued step");
 
   logic [1:0] clear_age_reg;
@@ -295,18 +300,18 @@ module anm_rowbuf_chk #(
   end
 
   a_cm_steps_row :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       step_fire && step_last |-> int'(row_steps_reg) + int'(cm_step) == range_cells)
   else $error("rowbuf row with %0d clutter steps, not R", $sampled(row_steps_reg) + $sampled(cm_step));
 
   a_cm_steps_frame :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
-      $rose(scan_done) |-> frame_steps_reg == 32'(range_cells * doppler))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
+      $past(rst_n) && $rose(scan_done) |-> frame_steps_reg == 32'(range_cells * doppler))
   else $error("rowbuf frame with %0d clutter steps, not R*D", $sampled(frame_steps_reg));
 
   // Every cell that winsum passes on came from exactly one clutter step
   a_cm_step_cell :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       clear_age_reg == 2'd2 |-> cell_out == $past(cm_step, 2))
   else $error("rowbuf cell on the scan outputs without its clutter step");
 
@@ -324,21 +329,21 @@ module anm_rowbuf_chk #(
   end
 
   a_blank_no_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) blank_job_reg |-> !fill_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) blank_job_reg |-> !fill_ready)
   else $error("rowbuf ready for an integ word in a blanking job");
 
   a_blank_outside :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       sc_valid && !sc_lead_valid |-> sc_lead_blank == '0)
   else $error("rowbuf lead flags %h for a lead column outside the map", $sampled(sc_lead_blank));
 
   a_blank_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       sc_valid && !blank_job_reg |-> sc_lead_blank == '0)
   else $error("rowbuf lead flags %h in a job without blanking", $sampled(sc_lead_blank));
 
   a_blank_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       clear_age_reg == 2'd2 && sc_valid && sc_lead_valid && blank_job_reg |->
         sc_lead_blank == $past(bl_flags) && sc_lead_col == `ANM_COL_W'($past(bl_col, 2)))
   else $error("rowbuf lead flags not those of the lead column's lookup");
@@ -350,7 +355,7 @@ module anm_rowbuf_chk #(
   end
 
   a_masks_static :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       sc_valid && !sc_first |-> {sc_arm_a_mask, sc_arm_b_mask, sc_prev_mask, sc_next_mask} == masks_reg)
   else $error("rowbuf masks changed within a row");
 
@@ -379,12 +384,12 @@ module anm_rowbuf_chk #(
   assign outside_col = {SLOTS{outside_words_reg}};
 
   a_looks_outside_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       sc_valid |-> (sc_lead_data & outside_words_reg) == '0 && (sc_col_data & outside_col) == '0)
   else $error("rowbuf scan word of a look outside the job is not zero");
 
   a_looks_outside_held :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || job_clear)
       job_stepped_reg |-> $stable(sc_lead_data & outside_words_reg) && $stable(sc_col_data & outside_col))
   else $error("rowbuf scan word of a look outside the job changes");
 

@@ -66,31 +66,32 @@ module anm_winsum_chk #(
 
   // Step layout
   a_first_col :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_valid |-> sc_first == (sc_lead_col == '0))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      sc_valid |-> sc_first == (sc_lead_col == '0))
   else $error("winsum: sc_first not on lead column 0");
 
   a_last_col :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sc_valid |-> sc_last == (int'(sc_lead_col) == range_size - 1 + span))
   else $error("winsum: sc_last not on the last lead column");
 
   a_lead_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sc_valid |-> sc_lead_valid == (int'(sc_lead_col) < range_size))
   else $error("winsum: sc_lead_valid does not match the lead column");
 
   a_col_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sc_valid |-> sc_col_valid == (col >= 0 && col < range_size))
   else $error("winsum: sc_col_valid does not match column r+1");
 
   a_no_step_at_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sc_valid && job_clear))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(sc_valid && job_clear))
   else $error("winsum: scan step during job_clear");
 
   // Masks
   a_neighbour_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_valid |-> $onehot0(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) sc_valid |-> $onehot0(
       sc_prev_mask
   ) && $onehot0(
       sc_next_mask
@@ -98,7 +99,7 @@ module anm_winsum_chk #(
   else $error("winsum: neighbour mask names more than one slot");
 
   a_arm_size :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_valid |-> $countones(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) sc_valid |-> $countones(
       sc_arm_a_mask
   ) == td && $countones(
       sc_arm_b_mask
@@ -106,7 +107,7 @@ module anm_winsum_chk #(
   else $error("winsum: arm mask does not name Td slots");
 
   a_arm_not_cut :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sc_valid |-> ((sc_arm_a_mask | sc_arm_b_mask) & cut_slot_reg) == '0)
   else $error("winsum: arm mask names the CUT slot");
 
@@ -114,7 +115,8 @@ module anm_winsum_chk #(
   // The fixed latency is the property, so the long $past is intended
   /* verilator lint_off TICKCOUNT */
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) age_reg == 5'(LATENCY) |-> ws_valid == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      age_reg == 5'(LATENCY) |-> ws_valid == $past(
       sc_valid && int'(sc_lead_col) >= span, LATENCY
   ))
   else $error("winsum: bundle not at the fixed latency");
@@ -250,7 +252,7 @@ module anm_winsum_chk #(
   end
 
   a_blank_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n) flags_fixed)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) flags_fixed)
   else $error("winsum: blank flags of a column change within the job");
 
   // Bundle against the recomputed arms
@@ -273,17 +275,17 @@ module anm_winsum_chk #(
   end
 
   a_range_recompute :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     ws_valid && arms_valid_reg[LATENCY-1] |-> range_ok && ws_col == want.col)
   else $error("winsum: range arms differ from the unblanked cells of the row");
 
   a_blank_cut :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     ws_valid && arms_valid_reg[LATENCY-1] |-> ws_blank == want.blank)
   else $error("winsum: ws_blank is not the set of the CUT column");
 
   a_blank_fused :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     ws_valid && ws_fp_valid && arms_valid_reg[LATENCY-1] |-> ws_fp_blank == want.fp_blank)
   else $error("winsum: ws_fp_blank is not the set of column r+1");
 
@@ -323,12 +325,12 @@ module anm_winsum_chk #(
   endfunction
 
   a_lp_looks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     ws_fp_valid && job_known_reg && stagger |-> ((ws_lp_prev | ws_lp_cur | ws_lp_next) & beyond_words) == '0)
   else $error("winsum: per-look power of a look beyond L");
 
   a_lp_fused :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     ws_fp_valid && job_known_reg && stagger |-> ws_fp_prev == look_sum(
       ws_lp_prev, fuse_set
   ) && ws_fp_cur == look_sum(
@@ -339,7 +341,7 @@ module anm_winsum_chk #(
   else $error("winsum: fused powers are not the sum of the per-look powers");
 
   c_stagger_look0_blanked :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     ws_fp_valid && stagger && ws_fp_blank[0] && ws_lp_cur[`ANM_POWER_W-1:0] != '0);
 
   // Held paths
@@ -372,13 +374,14 @@ module anm_winsum_chk #(
   wire [3*`ANM_LOOK_BUS_W-1:0] lp_unused = {ws_lp_next, ws_lp_cur, ws_lp_prev} & ~{3{lp_words_reg}};
 
   a_censor_held :
-  assert property (@(posedge clk) disable iff (!rst_n) held_active && !censored_job_reg |-> $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      held_active && !censored_job_reg |-> $stable(
       keep_bits
   ))
   else $error("winsum: censor keep bits change in a job without CC");
 
   a_lp_held :
-  assert property (@(posedge clk) disable iff (!rst_n) held_active |-> $stable(lp_unused))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) held_active |-> $stable(lp_unused))
   else $error("winsum: per-look row bus of an unused look changes outside its stagger job");
 
 endmodule
@@ -494,12 +497,12 @@ module anm_winsum_look_chk #(
   end
 
   a_lead_term :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     step |-> lead_term == (lead_valid ? lead_data : '0))
   else $error("winsum: lead term is not the valid-masked lead word");
 
   a_lag_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) step |=> v_reg == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) step |=> v_reg == $past(
       exp_v
   ) && vc_reg == $past(
       exp_vc
@@ -507,7 +510,7 @@ module anm_winsum_look_chk #(
   else $error("winsum: lagging running sum differs from the window sum");
 
   a_lag_count :
-  assert property (@(posedge clk) disable iff (!rst_n) step |=> nv_reg == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) step |=> nv_reg == $past(
       exp_nv
   ) && ncv_reg == $past(
       exp_ncv
@@ -515,7 +518,7 @@ module anm_winsum_look_chk #(
   else $error("winsum: lagging count differs from the window count");
 
   a_lead_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) step |=> u_reg == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) step |=> u_reg == $past(
       exp_u
   ) && uc_reg == $past(
       exp_uc
@@ -523,7 +526,7 @@ module anm_winsum_look_chk #(
   else $error("winsum: leading running sum differs from the window sum");
 
   a_lead_count :
-  assert property (@(posedge clk) disable iff (!rst_n) step |=> nu_reg == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) step |=> nu_reg == $past(
       exp_nu
   ) && ncu_reg == $past(
       exp_ncu
@@ -531,7 +534,7 @@ module anm_winsum_look_chk #(
   else $error("winsum: leading count differs from the window count");
 
   a_cut :
-  assert property (@(posedge clk) disable iff (!rst_n) step |=> cut_reg == $past(exp_cut))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) step |=> cut_reg == $past(exp_cut))
   else $error("winsum: CUT delay differs from the lead stream");
 
 endmodule
