@@ -253,7 +253,10 @@ feature of the interface specification. Every case also runs every checker in
      - c_push_refused_at_start, c_abort_in_check, c_watchdog_at_frame_end
    * - Reset in mid-traffic and first access after reset
      - err_reset_mid_traffic, rst_phases_idle, rst_phases_traffic,
-       cm_reset_traffic, every case from a random start state
+       cm_reset_traffic, rst_short_job and rst_short_unwind (resets of one
+       and two rising edges in mid-job, with the queue halted and during an
+       unwind, after saturated words were counted), every case from a random
+       start state
      - test-regs, test-axi_rd
      -
      -
@@ -804,7 +807,10 @@ Bus errors                     err_record_read, err_snapshot_read,
                                last write), each followed by a DONE job
 Abort, watchdog and reset      abort_config_check, abort_mid_job,
                                watchdog_expiry, reset_mid_traffic (an APB
-                               access in the first cycle after each reset)
+                               access in the first cycle after each reset),
+                               reset_short_job and reset_short_unwind (resets
+                               of one and two rising edges in mid-job, with
+                               the queue halted and during an unwind)
 Requests that meet             meet_push_full, meet_pop_empty, meet_abort_idle,
                                meet_abort_push, meet_irq_w1c, meet_table_end
 Job-end bound                  bound_128x8 and count_1 against T_done, the
