@@ -270,8 +270,8 @@ module anm_angle (
       .cal_coef      (cal_coef)
   );
 
-  // No access completes in reset, whatever the register file holds
-  assign s_apb_pready = regs_pready && rst_n;
+  // The front end holds PREADY low in reset
+  assign s_apb_pready = regs_pready;
 
   anm_angle_ctl u_ctl (
       .clk          (clk),
