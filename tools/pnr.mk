@@ -11,16 +11,27 @@ PNR_UNITS ?= anm_winsum anm_decide anm_os anm_rowbuf anm_cmap anm_regs anm_axi_r
              anm_axi_wr anm_gather anm_intf anm_dres anm_integ anm_ctl \
              $(PNR_ANGLE_UNITS)
 # The angle block is laid out unit by unit too, from its own file list
-PNR_ANGLE_UNITS ?= anm_angle_fft anm_angle_cal anm_angle_peak anm_angle_regs anm_angle_ctl
+PNR_ANGLE_UNITS ?= anm_angle_fft anm_angle_cal anm_angle_peak anm_angle_regs anm_angle_ctl \
+                   anm_angle_axi_rd anm_angle_axi_wr
 PNR_JOBS ?= 2
 PNR_CORES ?= 3
 PNR_EQ_WALL_S ?= 1800
 
-# Units over 40,000 cells at full size are laid out smaller, from the same
-# files. anm_os at MAX_TR=32 is about 393,000 cells after synthesis, at
-# MAX_TR=4 about 186,000, since its Doppler sort and split do not scale with
-# MAX_TR.
-PNR_PARAMS_anm_os := MAX_TR=4
+# A unit can be laid out at other parameters through PNR_PARAMS_<unit>, from
+# the same files. Every unit of make pnr is laid out at the size its block
+# instantiates, because the assembled timing links the routed units. anm_os
+# at MAX_TR=32 is about 393,000 cells after synthesis.
+PNR_PARAMS_anm_os :=
+
+# The read and write masters of the angle block are the CFAR's modules with
+# the sizes that rtl/anm_angle.v gives its instances. A unit folder that is
+# not a module name names its module in PNR_MODULE_<unit>.
+PNR_MODULE_anm_angle_axi_rd := anm_axi_rd
+PNR_MODULE_anm_angle_axi_wr := anm_axi_wr
+PNR_PARAMS_anm_angle_axi_rd = $(call pnr_instance_params,rtl/anm_angle.v,u_axi_rd)
+PNR_PARAMS_anm_angle_axi_wr = $(call pnr_instance_params,rtl/anm_angle.v,u_axi_wr)
+pnr_instance_params = $(shell $(PYTHON) tools/pnr_top.py params $(1) $(2) || echo FAILED)
+pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
 
 PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_CELL_LIBS = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -44,6 +55,7 @@ pnr:
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-flow-,$(PNR_UNITS)) || flows=$$?; \
 	echo "layout of $(words $(PNR_UNITS)) units: $$(( $$(date +%s) - start )) s wall"; \
 	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) && test $$flows -eq 0
+	$(MAKE) --no-print-directory pnr-top-timing
 	# The whole design synthesized afresh, then its netlist in the gate-level run
 	$(MAKE) --no-print-directory synth
 	$(MAKE) --no-print-directory synth-angle
@@ -60,6 +72,7 @@ pnr-angle:
 	@flows=0; \
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-flow-,$(PNR_ANGLE_UNITS)) || flows=$$?; \
 	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_ANGLE_UNITS)) && test $$flows -eq 0
+	$(MAKE) --no-print-directory pnr-top-anm_angle
 	$(MAKE) --no-print-directory synth-angle
 	$(MAKE) --no-print-directory gate-angle
 
@@ -70,15 +83,16 @@ pnr_unit_dir = $(PNR_DIR)/$*
 
 $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@case "$(PNR_PARAMS_$*)" in *FAILED*) echo "$*: no parameters from the RTL"; exit 1;; esac
 	rm -rf $(pnr_unit_dir) && mkdir -p $(pnr_unit_dir)/eq/in $(pnr_unit_dir)/synth
 	echo "size $(or $(PNR_PARAMS_$*),full)" > $(pnr_unit_dir)/size.txt
 	# Synthesis with the stages that guide eqcheck
-	$(SYNTH) tools/synth.tcl top=$* files=$(call synth_files,$*) sdc=syn/anm_cfar.sdc \
+	$(SYNTH) tools/synth.tcl top=$(call pnr_module,$*) files=$(call synth_files,$*) sdc=syn/anm_cfar.sdc \
 		out=$(pnr_unit_dir)/synth stages=$(pnr_unit_dir)/eq/in/stages \
 		threads=$(PNR_CORES) $(addprefix param=,$(PNR_PARAMS_$*)) \
 		> $(pnr_unit_dir)/synth/synth.log 2>&1
 	$(PYTHON) tools/synth_report.py --require-met --period $(SYNTH_PERIOD_PS) $(pnr_unit_dir)/synth
-	$(SYNTH) ref --top $* $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
+	$(SYNTH) ref --top $(call pnr_module,$*) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
 		-I rtl --ignore-assertions $(addprefix -G ,$(PNR_PARAMS_$*)) \
 		-o $(pnr_unit_dir)/eq/in/ref.v --findings $(pnr_unit_dir)/eq/in/ref.findings \
 		$(call pnr_sources,$*) > $(pnr_unit_dir)/ref.log 2>&1
@@ -87,17 +101,67 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	MAKEFLAGS= $(MAKE) -j1 -C $(pnr_unit_dir) -f $(FLOW_HOME)/Makefile \
 		DESIGN_CONFIG=$(abspath syn/config.mk) \
 		WORK_HOME=$(abspath $(pnr_unit_dir)/flow) \
-		DESIGN_NAME=$* \
+		DESIGN_NAME=$(call pnr_module,$*) \
 		DESIGN_NICKNAME=$* \
-		SYNTH_NETLIST_FILES=$(abspath $(pnr_unit_dir)/synth/$*.v) \
+		SYNTH_NETLIST_FILES=$(abspath $(pnr_unit_dir)/synth/$(call pnr_module,$*).v) \
 		OPENROAD_EXE=$(shell command -v laypnr) \
 		NUM_CORES=$(PNR_CORES) \
 		finish > $(pnr_unit_dir)/flow.log 2>&1
 	# Routed netlist against the RTL
 	cp $(pnr_unit_dir)/flow/results/asap7/$*/base/6_final.v $(pnr_unit_dir)/eq/in/routed.v
-	$(call pnr_eq_job,$*) > $(pnr_unit_dir)/eq/job.yaml
+	$(call pnr_eq_job,$(call pnr_module,$*)) > $(pnr_unit_dir)/eq/job.yaml
 	cd $(pnr_unit_dir)/eq && { status=0; $(EQCHECK) --config job.yaml > eqcheck.out 2>&1 || status=$$?; \
 		echo "exit $$status" > result; }; cat result; grep -q '^exit 0$$' result
+
+# Timing of each assembled block
+#
+# The glue of the block is synthesized with every unit a black box, linked
+# with the routed netlists of its units and timed in laypnr on their
+# parasitics (syn/top_timing.tcl), once for each corner of the unit layouts,
+# with the libraries and constraints that they read from syn/config.mk. The
+# top-level wires have no layout, so every path through a unit boundary must
+# keep TOP_WIRE_PS of setup slack for them.
+TOP_WIRE_PS ?= 400
+PNR_TOP_DIR = $(PNR_DIR)/top
+PNR_BLOCKS := anm_cfar anm_angle
+PNR_BLOCK_UNITS_anm_cfar = $(filter-out $(PNR_ANGLE_UNITS),$(PNR_UNITS))
+PNR_BLOCK_UNITS_anm_angle = $(PNR_ANGLE_UNITS)
+pnr_top_dir = $(PNR_TOP_DIR)/$*
+pnr_flow_vars = MAKEFLAGS= $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	DESIGN_NAME=$* SYNTH_NETLIST_FILES=$(abspath $(pnr_top_dir)/glue.v)
+
+.PHONY: pnr-top-timing $(addprefix pnr-top-,$(PNR_BLOCKS))
+
+pnr-top-timing:
+	@status=0; for block in $(PNR_BLOCKS); do \
+		$(MAKE) --no-print-directory pnr-top-$$block || status=1; done; exit $$status
+
+$(addprefix pnr-top-,$(PNR_BLOCKS)): pnr-top-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(pnr_top_dir) && mkdir -p $(pnr_top_dir)/glue
+	# The glue, with the units as black boxes of their module names
+	$(SYNTH) tools/synth.tcl top=$* files=$(call synth_files,$*) sdc=syn/anm_cfar.sdc \
+		out=$(pnr_top_dir)/glue threads=$(PNR_CORES) \
+		$(foreach unit,$(PNR_BLOCK_UNITS_$*),blackbox=$(call pnr_module,$(unit))) \
+		> $(pnr_top_dir)/glue/synth.log 2>&1
+	$(PYTHON) tools/pnr_top.py glue --netlist $(pnr_top_dir)/glue/$*.v --out $(pnr_top_dir)/glue.v \
+		$(foreach unit,$(PNR_BLOCK_UNITS_$*),--unit $(call pnr_module,$(unit))=$(PNR_DIR)/$(unit))
+	# Each corner with the libraries and constraints of the unit layouts
+	@corners=$$($(pnr_flow_vars) print-CORNERS | sed -n 's/^CORNERS: //p'); \
+	sdc=$$($(pnr_flow_vars) print-SDC_FILE | sed -n 's/^SDC_FILE: //p'); \
+	test -n "$$corners" -a -n "$$sdc" || { echo "the flow names no corners or constraints"; exit 1; }; \
+	for corner in $$corners; do \
+		libs=$$($(pnr_flow_vars) print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
+		test -n "$$libs" || { echo "the flow gives no libraries for $$corner"; exit 1; }; \
+		echo "timing $* at $$corner, log in $(pnr_top_dir)/timing_$$corner.log"; \
+		start=$$(date +%s); status=0; \
+		CORNER=$$corner LIB_FILES="$$libs" SDC_FILE="$$sdc" DESIGN_NAME=$* REPORTS_DIR=$(abspath $(pnr_top_dir)) \
+		ANM_TOP_NETLIST=$(abspath $(pnr_top_dir)/glue.v) \
+		ANM_TOP_UNITS="$(foreach unit,$(PNR_BLOCK_UNITS_$*),$(call pnr_module,$(unit))=$(abspath $(PNR_DIR)/$(unit)/flow/results/asap7/$(unit)/base))" \
+		laypnr -exit -no_init -threads $(PNR_CORES) syn/top_timing.tcl > $(pnr_top_dir)/timing_$$corner.log 2>&1 || status=$$?; \
+		echo "corner $$corner exit $$status wall $$(( $$(date +%s) - start ))" >> $(pnr_top_dir)/result; \
+	done
+	$(PYTHON) tools/pnr_top.py report --units $(words $(PNR_BLOCK_UNITS_$*)) --wire $(TOP_WIRE_PS) $(pnr_top_dir)
 
 # $(call pnr_eq_job,TOP): registers are matched by the stages, and resets are
 # synchronous, so mode replace compares from power-up. Under golden_x: free the

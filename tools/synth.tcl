@@ -8,6 +8,7 @@ set threads 1
 set reset rst_n
 set stages ""
 set params {}
+set blackboxes {}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -27,6 +28,9 @@ foreach word $argv {
     }
     param {
       lappend params $value
+    }
+    blackbox {
+      lappend blackboxes $value
     }
     default {
       error "unknown argument '$key'"
@@ -106,6 +110,9 @@ foreach dir $includes {
 }
 foreach param $params {
   lappend read_args -parameter $param
+}
+foreach module $blackboxes {
+  lappend read_args -blackbox $module
 }
 read_rtl {*}$read_args {*}$sources
 
