@@ -7,14 +7,19 @@ create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 
 # Hold keeps a smaller margin than setup. At 60 ps the fast corner wanted a
 # hold buffer on nearly every short path, and repair ran out of buffers.
-set_clock_uncertainty -setup 60 [get_clocks core_clk]
-set_clock_uncertainty -hold 20 [get_clocks core_clk]
+set setup_uncertainty 60
+set hold_uncertainty 20
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clk]
 
 # Port budgets
 # Every port meets a register of the same clock on the far side, in the SoC
-# for the top and in a neighbouring unit for a unit laid out alone. Each side
-# of the boundary gets a fifth of the cycle at the late corner, and a small
-# positive hold margin at the early corner.
+# for the top and in a neighbouring unit for a unit laid out alone. The far
+# side is taken to need a fifth of the cycle at the late corner and a small
+# positive hold margin at the early corner. These budgets do not add up across
+# a unit boundary, so a unit's own layout does not time the paths between
+# units. Those are timed on the block assembled from the routed units
+# (syn/top_timing.tcl), where the budgets apply at the block's ports alone.
 set port_max [expr {$clock_period * 0.2}]
 set input_min 20
 set output_min -20
