@@ -102,13 +102,18 @@ set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 
 # Worst path of the whole block, and of the paths through a unit boundary
+# Ports and glue cells count as the top
 proc unit_of {pin} {
+  global instances
   set name [get_full_name $pin]
   set split [string first / $name]
-  if {$split < 0} {
-    return top
+  if {$split > 0} {
+    set prefix [string range $name 0 [expr {$split - 1}]]
+    if {[dict exists $instances $prefix]} {
+      return $prefix
+    }
   }
-  return [string range $name 0 [expr {$split - 1}]]
+  return top
 }
 
 proc worst_path {args} {
