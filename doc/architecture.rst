@@ -274,9 +274,7 @@ In unit synthesis at full size (``make synth-unit UNIT=anm_os``, MAX_TR = 32,
 four looks) the 2D estimators grew os from about 152,000 cells to about
 393,000. The 17-lane pick, 17 lanes over 73 slots of 32 bits in each look, is
 its largest part.
-``make pnr`` lays os out at MAX_TR = 4. The arms, the sorting networks and the
-split do not depend on MAX_TR and are laid out at full size there, but the
-window and the lane pick are full size in synthesis only.
+``make pnr`` lays os out at full size, about 443,000 routed cells.
 
 Clutter map
 ===========

@@ -40,21 +40,20 @@ report it as a known issue rather than a failure. That file holds one test,
        throughput, the long random regressions, every case in the simulator and
        the accuracy sweep over 10,000 targets), each with a shorter form in CI
        that still measures its figure
-   * - Layout is unit by unit, with no layout of the whole top, and ``anm_os``
-       is laid out at ``MAX_TR=4`` in ``make pnr``
-     - The top is about 963,000 cells after synthesis. The wires between units
-       are covered only by the port budgets of the SDC (20% of the cycle on
-       each side). ``anm_os`` was last laid out at full size with the release
-       2.0.2 RTL, whose logic release 2.0.3 keeps
-   * - The angle block is laid out unit by unit, and its whole top (199,795
-       cells after synthesis) is not laid out
-     - The wires between its units are covered only by the port budgets of the
-       SDC, as for the CFAR block
+   * - Layout is unit by unit, and neither whole top is laid out. The wires
+       between units, the unit-side part of each port net and the glue cells
+       of each top have no layout, and the clock tree at the top is not built
+     - ``make pnr-top-timing`` times each block assembled from its routed units
+       and their parasitics. It takes the top's clock tree to balance the
+       units' latest sinks, and it covers the missing wires by an allowance of
+       400 ps of setup slack on every path through a unit boundary (about
+       100 ps a wire for up to four wires), which is not measured. The worst
+       such path keeps +696.1 ps (``anm_cfar``, WC). Hold is checked without
+       wire delay
    * - Hold at the fast corner after routing is below the repair margin in
-       eleven units of the CFAR block and three of the angle block (lowest
+       eleven units of the CFAR block and four of the angle block (lowest
        ``anm_dres`` +3.5 ps, ``anm_rowbuf`` +4.4 ps and ``anm_angle_fft`` +5.3
-       ps) and in the full-size ``anm_os`` (+8.1 ps), and at the slow corner in
-       ``anm_intf`` (+9.0 ps)
+       ps), and at the slow corner in ``anm_intf`` (+9.0 ps)
      - None is negative. Detailed routing moves the repaired paths after the
        repair. ``anm_dres`` repairs to 20 ps, because at 10 ps it kept
        -2.5 ps. The layout tables of ``doc/signoff.rst`` give every slack

@@ -4,25 +4,33 @@ Sign-off
 
 A release passes ``make pnr``, which runs outside CI. It takes every unit of
 both blocks on its own through synthesis, layout under the stock
-OpenROAD-flow-scripts and equivalence, then synthesizes both whole blocks at
-full size and runs one top-level case on each netlist. Every unit is read from
-one configuration, ``syn/config.mk``, and one set of constraints,
-``syn/anm_cfar.sdc``, at a clock of 3,125 ps (320 MHz). Each port gets a fifth
-of the cycle for the register on the far side at the slow corner and a small
-hold margin at the fast corner. A unit passes when every net is routed, the
-router reports no DRC violation, setup and hold slack are positive at the slow
-(WC) and fast (BC) corners, and its routed netlist is proved equal to its RTL.
+OpenROAD-flow-scripts and equivalence, times each block assembled from its
+routed units, then synthesizes both whole blocks at full size and runs one
+top-level case on each netlist. Every unit is read from one configuration,
+``syn/config.mk``, and one set of constraints, ``syn/anm_cfar.sdc``, at a
+clock of 3,125 ps (320 MHz). A unit laid out alone gives each port a fifth of
+the cycle for the register on the far side at the slow corner and a small hold
+margin at the fast corner. A unit passes when every net is routed, the router
+reports no DRC violation, setup and hold slack are positive at the slow (WC)
+and fast (BC) corners, and its routed netlist is proved equal to its RTL.
 
 We lay out unit by unit because both tops are far above 40,000 cells after
-synthesis (959,038 cells for ``anm_cfar`` and 199,795 for ``anm_angle``). The
-wires between units are then covered only by the port budgets of the SDC, and
-no layout of either whole top has been run. ``anm_os`` is laid out at
-``MAX_TR=4`` in ``make pnr``, and at full size on its own with ``make pnr-unit
-UNIT=anm_os PNR_PARAMS_anm_os=``. After the layouts, ``make synth`` and ``make
-synth-angle`` time the full-size netlists at the slow corner, and ``make gate``
-and ``make gate-angle`` run one case on each netlist from unknown state, which
-must leave reset with every control output known. ``make pnr-angle`` runs the
-angle block's part alone, and ``make pnr-unit UNIT=...`` one unit.
+synthesis (962,699 cells for ``anm_cfar`` and 199,795 for ``anm_angle``).
+Every instance of both tops is laid out at the size its top gives it, so
+``anm_os`` is laid out at full size and the read and write masters of the
+angle block, which are the CFAR block's modules with smaller buffers, are
+laid out as units of their own (``anm_angle_axi_rd``, ``anm_angle_axi_wr``).
+The port budgets of a unit alone do not add up across a unit boundary, so the
+paths between units are timed on each block assembled from the routed units
+(`Timing of the assembled blocks`_). No layout of either whole top has been
+run, so the wires between units and the few glue cells of each top have no
+layout. After the layouts, ``make synth`` and ``make synth-angle`` time the
+full-size netlists at the slow corner and fail on negative slack, on a
+negative layout estimate and on a clock that synthesis could not reach.
+``make gate`` and ``make gate-angle`` run one case on each netlist from
+unknown state, which must leave reset with every control output known.
+``make pnr-angle`` runs the angle block's part alone, and ``make pnr-unit
+UNIT=...`` one unit.
 
 
 Layout by unit
@@ -31,29 +39,28 @@ Layout by unit
 Slacks are in picoseconds, areas in square microns with the RAM macros, and
 cells are the routed cells without fill and tap cells. Every unit has 0 DRC
 violations and 0 unrouted nets, and its routed netlist is proved equal to its
-RTL. All 19 units were laid out for release 2.0.3 in one ``make pnr`` run on
-its final tree (see the report below). Every unit but ``anm_os`` gave the same
-figures as in release 2.0.2. ``anm_os`` lost three duplicate registers in
-release 2.0.3, so its netlist and layout moved a little.
+RTL. All 21 units were laid out on the release 2.0.4 RTL (see `Release
+runs`_). Every unit laid out before gave the same figures as in release 2.0.3,
+apart from ``anm_os``, which is now laid out at full size.
 
-==============  ============  =======  ==========  ======  ========  =======  ========  =======
-Unit            Size          Cells    RAM macros  Area    WC setup  WC hold  BC setup  BC hold
-==============  ============  =======  ==========  ======  ========  =======  ========  =======
-``anm_os``      ``MAX_TR=4``  211,188  0           29,425  +621.0    +12.3    +1934.3   +7.6
-``anm_winsum``  full          172,489  0           23,966  +698.2    +10.4    +1716.7   +8.1
-``anm_decide``  full          131,096  1           22,542  +417.6    +21.6    +1435.1   +7.7
-``anm_dres``    full          80,600   18          72,458  +1046.4   +20.1    +1667.5   +3.5
-``anm_peak``    full          51,162   0           7,265   +975.2    +31.1    +1773.5   +8.2
-``anm_cmap``    full          50,277   32          14,488  +489.7    +16.4    +1688.6   +5.8
-``anm_rowbuf``  full          48,877   24          73,564  +1421.4   +10.5    +1673.2   +4.4
-``anm_regs``    full          40,614   2           12,636  +752.1    +35.2    +1294.9   +13.7
-``anm_intf``    full          36,471   2           10,836  +566.8    +9.0     +1192.2   +7.3
-``anm_axi_wr``  full          30,092   13          7,234   +1421.0   +14.6    +1709.9   +7.9
-``anm_axi_rd``  full          23,397   4           11,959  +1387.3   +23.0    +1661.6   +6.3
-``anm_gather``  full          11,923   4           2,868   +731.4    +24.9    +1637.3   +9.8
-``anm_integ``   full          10,448   0           1,363   +688.1    +32.0    +1703.9   +10.1
-``anm_ctl``     full          4,911    0           603     +267.8    +28.5    +1359.0   +11.0
-==============  ============  =======  ==========  ======  ========  =======  ========  =======
+==============  ====  =======  ==========  ======  ========  =======  ========  =======
+Unit            Size  Cells    RAM macros  Area    WC setup  WC hold  BC setup  BC hold
+==============  ====  =======  ==========  ======  ========  =======  ========  =======
+``anm_os``      full  442,662  0           59,837  +713.2    +26.7    +1787.0   +7.5
+``anm_winsum``  full  172,489  0           23,966  +698.2    +10.4    +1716.7   +8.1
+``anm_decide``  full  131,096  1           22,542  +417.6    +21.6    +1435.1   +7.7
+``anm_dres``    full  80,600   18          72,458  +1046.4   +20.1    +1667.5   +3.5
+``anm_peak``    full  51,162   0           7,265   +975.2    +31.1    +1773.5   +8.2
+``anm_cmap``    full  50,277   32          14,488  +489.7    +16.4    +1688.6   +5.8
+``anm_rowbuf``  full  48,877   24          73,564  +1421.4   +10.5    +1673.2   +4.4
+``anm_regs``    full  40,614   2           12,636  +752.1    +35.2    +1294.9   +13.7
+``anm_intf``    full  36,471   2           10,836  +566.8    +9.0     +1192.2   +7.3
+``anm_axi_wr``  full  30,092   13          7,234   +1421.0   +14.6    +1709.9   +7.9
+``anm_axi_rd``  full  23,397   4           11,959  +1387.3   +23.0    +1661.6   +6.3
+``anm_gather``  full  11,923   4           2,868   +731.4    +24.9    +1637.3   +9.8
+``anm_integ``   full  10,448   0           1,363   +688.1    +32.0    +1703.9   +10.1
+``anm_ctl``     full  4,911    0           603     +267.8    +28.5    +1359.0   +11.0
+==============  ====  =======  ==========  ======  ========  =======  ========  =======
 
 The angle block is laid out the same way (``make pnr-angle``), from its own
 file list and the same configuration and SDC.
@@ -68,6 +75,70 @@ Unit                Size  Cells   RAM macros  Area    WC setup  WC hold  BC setu
 ``anm_angle_ctl``   full  3,927   0           479     +1229.9   +26.7    +1629.5   +10.7
 ==================  ====  ======  ==========  ======  ========  =======  ========  =======
 
+The read and write masters of the angle block are laid out at the sizes that
+``rtl/anm_angle.v`` gives them, which ``make pnr`` reads from that file.
+
+======================  ========================================  ======  ==========  =====  ========  =======  ========  =======
+Unit                    Size                                      Cells   RAM macros  Area   WC setup  WC hold  BC setup  BC hold
+======================  ========================================  ======  ==========  =====  ========  =======  ========  =======
+``anm_angle_axi_wr``    ``BUF_BEATS=8``                           39,831  0           5,704  +1349.4   +23.4    +1692.7   +8.9
+``anm_angle_axi_rd``    ``RD0_POOL_BEATS=8 RD1_POOL_BEATS=96``    30,170  2           7,540  +1403.6   +27.6    +1677.7   +12.9
+                        ``RD0_RUNS=8 RD1_RUNS=4``
+======================  ========================================  ======  ==========  =====  ========  =======  ========  =======
+
+
+Timing of the assembled blocks
+==============================
+
+``make pnr-top-timing`` (a step of ``make pnr``) times each block as it would
+be put together from its routed units. The top's glue, the few gates between
+the units, is synthesized with every unit a black box and linked with the
+routed netlists of the units. Each unit's extracted parasitics are read under
+its instance, and the block is timed at the WC and BC corners with the
+libraries and SDC of the unit layouts, so the budgets of the SDC now apply
+only at the block's own ports, which face the SoC. The script is
+``syn/top_timing.tcl``.
+
+Two parts of the block have no layout, and the timing takes them as follows:
+
+* Clock. Each unit has its own tree. We take the top-level tree to balance
+  the units: each unit's clock pin gets the source latency that brings its
+  latest sink level with the latest sink of the block, and the block's ports
+  are timed from that level too. The units keep the skew of their own trees.
+* Wires. A net that crosses a unit boundary keeps the parasitics of its parts
+  inside the units. Its part at the top, and the unit-side part of each port
+  net, are not annotated (the ``unannotated`` and ``partial`` drivers below),
+  so they count as wires of no delay. In their place every path through a
+  unit boundary must keep an allowance of ``TOP_WIRE_PS`` = 400 ps of setup
+  slack, about 100 ps for each of up to four top-level wires. Hold is checked
+  without the allowance, because wire delay only helps it.
+
+The step fails on negative setup or hold slack anywhere in the block, on a
+path through a unit boundary with less setup slack than the allowance, on a
+timing run that did not end cleanly and on a missing or unparsed report.
+Slacks are in picoseconds.
+
+=========  ======  =======  =====  ========  ==========  ========  ===========  ==========
+Block      Corner  Setup    Hold   Crossing  Boundaries  Crossing  Unannotated  Top clock
+                                   setup                 hold      drivers      delay, max
+=========  ======  =======  =====  ========  ==========  ========  ===========  ==========
+anm_cfar   WC      +489.2   +22.0  +696.1    1           +49.1     1,765        330.4
+anm_cfar   BC      +1310.3  +3.5   +1310.3   2           +4.9      1,765        194.4
+anm_angle  WC      +849.5   +36.5  +924.3    2           +59.0     820          221.5
+anm_angle  BC      +1392.4  +5.8   +1392.4   2           +6.4      820          115.9
+=========  ======  =======  =====  ========  ==========  ========  ===========  ==========
+
+The worst path of each block is inside a unit, as in that unit's own layout.
+The worst path through a unit boundary of the CFAR block at WC runs from the
+job word in ``anm_regs`` into the row address adder of ``anm_ctl``. The path
+from the sequencer's state through ``unwind``, the read master's
+``rd0_cmd_ready`` and back into the sequencer's command registers keeps
++1473.6 ps at WC (a one-off query on the same run). At BC and in the angle block the worst such paths run
+between the block's own ports through the register file (APB address to
+PRDATA). The worst hold path through a boundary is an AXI address register
+driving its port. The timing of the CFAR block takes about a minute and 4 GB
+for each corner.
+
 
 Layout notes
 ============
@@ -81,11 +152,12 @@ picoseconds off the hold slack that the repair saw at global routing.
 aims at 20 ps. After detailed routing eleven units of the CFAR block keep
 less than 10 ps at the fast corner (``anm_dres`` +3.5 ps, ``anm_rowbuf``
 +4.4 ps, ``anm_cmap`` +5.8 ps, ``anm_axi_rd`` +6.3 ps, ``anm_intf`` +7.3 ps,
-``anm_os`` +7.6 ps, ``anm_decide`` +7.7 ps, ``anm_axi_wr`` +7.9 ps,
+``anm_os`` +7.5 ps, ``anm_decide`` +7.7 ps, ``anm_axi_wr`` +7.9 ps,
 ``anm_winsum`` +8.1 ps, ``anm_peak`` +8.2 ps, ``anm_gather`` +9.8 ps), and
 ``anm_intf`` keeps +9.0 ps at the slow corner. In the angle block
-``anm_angle_fft`` (+5.3 ps), ``anm_angle_peak`` (+8.6 ps) and
-``anm_angle_cal`` (+9.0 ps) keep less than the margin at the fast corner.
+``anm_angle_fft`` (+5.3 ps), ``anm_angle_peak`` (+8.6 ps),
+``anm_angle_axi_wr`` (+8.9 ps) and ``anm_angle_cal`` (+9.0 ps) keep less
+than the margin at the fast corner.
 None is negative.
 
 Utilization
@@ -133,33 +205,18 @@ that way, and ``anm_angle_cal`` (at 28%) left 1,283. ``anm_angle_peak``
 routed clean before the shift, since the pins of its two columns lay 12 and
 20 nm from the nearest M5 track.
 
-The os unit at full size
-------------------------
+The os unit
+-----------
 
-The Doppler sort and split select of the 2D estimators do not shrink with
-``MAX_TR``, so ``anm_os`` at ``MAX_TR=4`` is still 211,188 routed cells. At
-full size (``MAX_TR=32``) it was last laid out for release 2.0.2 with
-``make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=``. The logic of release 2.0.3
-is the same (see the release notes), and the full-size layout was not run
-again.
-
-==================  ==========================
-Figure              Full-size ``anm_os``
-==================  ==========================
-Cells               442,932
-Area                60,031 um^2
-WC setup, hold      +651.2 ps, +34.5 ps
-BC setup, hold      +1866.0 ps, +8.1 ps
-DRC, unrouted nets  0, 0
-Equivalence         proved
-Time                12.7 minutes on four cores
-==================  ==========================
-
-Unit synthesis at full size (``make synth-unit UNIT=anm_os``) gives 394,335
-cells, 55,495 um^2 and +319.0 ps of slack on the timed netlist (+376 ps by the
-layout estimate). ``anm_winsum``, ``anm_decide``, ``anm_dres``, ``anm_peak``,
-``anm_cmap``, ``anm_regs`` and the angle block's transform and peak units are
-above 40,000 cells too, and are laid out at full size as units of their own.
+``anm_os`` is the largest unit, 442,662 routed cells at full size
+(``MAX_TR=32``), because the Doppler sort and split select of the 2D
+estimators do not shrink with ``MAX_TR`` (211,188 cells at ``MAX_TR=4``). Its
+layout took 38 minutes on three cores of a loaded machine, the longest of
+``make pnr``. Unit synthesis gives 394,063 cells and +319.0 ps of slack on the
+timed netlist (+341 ps by the layout estimate). ``anm_winsum``,
+``anm_decide``, ``anm_dres``, ``anm_peak``, ``anm_cmap``, ``anm_regs`` and the
+angle block's transform and peak units are above 40,000 cells too, and are
+laid out at full size as units of their own.
 
 
 Release runs
