@@ -242,6 +242,33 @@ report it as a known issue rather than a failure. That file holds one test,
      - The release notes of 2.0.3 list each with its reason. ``sh_wr_addr`` has
        the same width in all three, and was found after the layout of release
        2.0.3 had started
+   * - The stop and timeout bounds of the sequencer's bound checker
+       (``a_stop_bound``, ``a_timeout_bound`` in ``anm_ctl_bound_chk``) read a
+       start time of 0 in the first cycle of an unwind, so when a unit is busy
+       in that cycle the drain they allow is at least the job's age
+     - Found by reading the checker while measuring the drain time Δ of the
+       specification. The bound of the specification was measured on 97
+       unwound jobs of the existing cases and a sweep of 75 abort points, and
+       every job met it. The DONE bound of the same checker is not affected
+   * - The clutter, blanking and offset rules of the decide and peak checkers
+       look back over the 17-cycle cell latency, so they are not checked in
+       the first 17 cycles after a reset
+     - A cell that enters after the reset reaches these outputs no sooner
+       than 17 cycles later. The latency rules of both checkers are held off
+       over the same cycles by a counter that the reset clears
+   * - The angle block's cases with a one-cycle reset (``reset_short_job``,
+       ``reset_short_unwind``) fail before the checker mend only in the
+       simulator. Under Verilator no placement of the reset fired an angle
+       checker before the mend
+     - Verilator reads a disable condition before the clock edge and the
+       simulator after it, so only the simulator sampled the state from before
+       the reset. Both run these cases in ``make test``, and the CFAR cases
+       failed in both
+   * - The checkers that take the reset as sampled at the clock edge keep the
+       line breaks they had, so they are not exactly as Verible would format
+       them
+     - Verible splits ``$sampled(rst_n)`` of each disable clause over three
+       lines. Only the bound checkers are affected, not the RTL
    * - The planted-fault and hold-fault scripts work in ``build/`` whatever
        ``BUILD_DIR`` says, so two of their runs cannot share one clone
      - Each release run of them uses a clone of its own
