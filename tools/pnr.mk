@@ -6,7 +6,7 @@
 # in its working folder and paths through links, so its inputs lie in eq/in/.
 
 EQCHECK ?= eqcheck
-# Largest first, so that the long runs start early
+# Large units first, so that the long runs start early
 PNR_UNITS ?= anm_winsum anm_decide anm_os anm_rowbuf anm_cmap anm_regs anm_axi_rd anm_peak \
              anm_axi_wr anm_gather anm_intf anm_dres anm_integ anm_ctl \
              $(PNR_ANGLE_UNITS)
@@ -19,8 +19,7 @@ PNR_EQ_WALL_S ?= 1800
 
 # A unit can be laid out at other parameters through PNR_PARAMS_<unit>, from
 # the same files. Every unit of make pnr is laid out at the size its block
-# instantiates, because the assembled timing links the routed units. anm_os
-# at MAX_TR=32 is about 393,000 cells after synthesis.
+# instantiates, because the assembled timing links the routed units.
 PNR_PARAMS_anm_os :=
 
 # The read and write masters of the angle block are the CFAR's modules with
@@ -131,6 +130,8 @@ pnr_flow_vars = MAKEFLAGS= $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(a
 	DESIGN_NAME=$* SYNTH_NETLIST_FILES=$(abspath $(pnr_top_dir)/glue.v)
 
 .PHONY: pnr-top-timing $(addprefix pnr-top-,$(PNR_BLOCKS))
+
+$(addprefix pnr-top-,$(PNR_BLOCKS)): export TMPDIR := /tmp
 
 pnr-top-timing:
 	@status=0; for block in $(PNR_BLOCKS); do \

@@ -15,7 +15,7 @@ SYNTH_UNITS := anm_regs anm_ctl anm_axi_rd anm_axi_wr anm_integ anm_rowbuf \
 SYNTH_ANGLE_F := rtl/anm_angle.f
 synth_files = $(if $(filter anm_angle%,$(1)),$(SYNTH_ANGLE_F),$(SYNTH_RTL_F))
 
-# Reduced-size top for layout
+# Reduced-size top for the gate-level run
 SYNTH_SMALL_PARAMS := MAX_RANGE=64 MAX_DOPPLER=16
 
 SYNTH_TARGETS := synth synth-angle synth-unit synth-small synth-units
