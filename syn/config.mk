@@ -1,4 +1,4 @@
-# Layout of every unit, and of the reduced-size top, on ASAP7
+# Layout of every unit on ASAP7
 
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 

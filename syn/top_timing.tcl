@@ -44,7 +44,7 @@ if {[llength $instances] != 2 * [dict size $unit_dirs]} {
 }
 
 # Each unit's parasitics under its instance. A net that crosses a unit
-# boundary keeps the parts inside the units; its top-level part has no layout.
+# boundary stays unannotated, its routed part inside the unit too.
 foreach {instance module} $instances {
   read_spef -path $instance [dict get $unit_dirs $module]/6_final.spef
 }
