@@ -540,12 +540,13 @@ write response arrives, in record order, and a DONE job reports
 Errors, abort and watchdog
 ==========================
 
-These follow ``anm_cfar``. A job ends when its last angle record has its write
-response, when its config check fails, or when it has unwound after a bus
-error, an abort or a watchdog expiry. A job is reported ended only after all
-AXI transactions it issued have completed, so no write of a job lands after
-its result appears. When a job ends its result entry is added, ``IRQ_STATUS``
-is updated and, for CONFIG, BUS and TIMEOUT, the queue halt is set.
+These follow ``anm_cfar``. A job that nothing stops ends three cycles after
+its last angle record has its write response. A job also ends when its config
+check fails, or when it has unwound after a bus error, an abort or a watchdog
+expiry. A job is reported ended only after all AXI transactions it issued have
+completed, so no write of a job lands after its result appears. When a job
+ends its result entry is added, ``IRQ_STATUS`` is updated and, for CONFIG, BUS
+and TIMEOUT, the queue halt is set.
 
 An error response (SLVERR, DECERR or EXOKAY), a ``CTRL.ABORT`` or a watchdog
 expiry starts unwinding and ``STATUS.UNWINDING`` rises. The block then issues

@@ -996,6 +996,9 @@ Two limits of the proofs are worth knowing. The row buffer proof tracks which
 fill index owns each slot, not the data in it, so data through the row buffer
 is checked by the top-level cases alone. The DONE bound is proved against fixed
 response times C, A and E of the read path and the map writes. For other
-values the formula is checked in simulation, where the sequencer's checker
-measures C, A, E and the drain time of every job and compares its end with the
-bound.
+values the bound is checked in simulation by the sequencer's checker, which
+measures its own waits in every job and compares the job's end with the bound
+computed from them in place of C, A, E and the drain time. These waits are the
+wait of a read command at its handshake, the longest gap between map row acks
+while a row is owed, the time from the last read-back command to the end, and
+the unwind time until every unit is idle.

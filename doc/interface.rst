@@ -1300,10 +1300,10 @@ DONE        Cycle T\ :sub:`done`, given below
 in which the last AXI transaction of the job completes (its last read beat or
 its last write response is taken), if the job issued any, and t = B for
 TIMEOUT. So the job ends by the later of cycles t + 101 and c + 2. The 98
-cycles are needed because the gather unit still feeds the data of the snapshot
-and record writes that it has handed over, which the writer drops. That is at
-most four snapshots and a record (97 beats) at one beat a cycle. Δ grows with
-the peer's read and write latency and with the beats still to be moved.
+cycles are needed because the gather unit still passes to the writer the data
+of snapshot and record bursts that were queued but whose AW was not presented,
+and the writer drops it. That is at most four snapshots and a record (97 beats)
+at one beat a cycle.
 
 A job that nothing stops ends DONE by cycle
 
@@ -1326,9 +1326,9 @@ with these terms:
   when the read buffer has room for it, so C grows with the cube data still in
   flight.
 * A is the longest stretch of cycles in which a map row is owed and no map row
-  write response arrives. A row is owed from the presentation of its cube run
-  until the write response of its last burst. The read-back waits for the
-  first L min(2W, D) of these responses.
+  is completed. A row is owed from the presentation of its last cube run and
+  is completed by the write response of its last burst. The read-back waits
+  for the first L min(2W, D) rows to complete.
 * E is the time from the presentation of the last read-back run until the job
   ends. It covers the scan, the gather, the clutter map and every AXI
   transaction still to finish.
@@ -1358,7 +1358,9 @@ length of the look-0 list, not counting the cycles in which gather has no
 room for a record.
 
 With B >= T\ :sub:`done` the watchdog never fires before the frame completes.
-With a smaller budget the job may end TIMEOUT instead, within B + Δ + 3.
+With a smaller budget the job may end TIMEOUT instead. For example, a job with
+B = 1,000,000 that the watchdog stops ends by cycle 1,000,101, or two cycles
+after its last AXI transaction completes if that is later.
 
 As an example, take two packed looks, R = 4, D = 3, W = 1 and no pooling, a
 frame with no detections and a peer that answers reads and writes after one
@@ -1373,8 +1375,9 @@ read-back run is presented in cycle 545 and the job ends in cycle 802, so
 E = 257. The read runs take 96 x 10 = 960 cycles and the acks
 113 x 2 x 2 = 452, so the job ends DONE by cycle
 4 + 131 + 960 + 452 + 257 + 3 = 1,807. The bound is loose because every run is
-charged C + 1, the one-beat read-back runs as well. With B = 1,000,000 and
-Δ = 500 a stalled job of any size ends TIMEOUT by cycle 1,000,503.
+charged C + 1, the one-beat read-back runs as well, and the acks are charged on
+top of the runs although here they all arrive while runs are still being
+presented.
 
 ``make formal`` proves these bounds for the sequencer alone at R <= 4 and
 D <= 3, with the copy lengths cut to 32 and 64 entries. There C, A, E and Δ are
@@ -1388,8 +1391,9 @@ Queue halt and abort
 
 While ``STATUS.HALTED`` is set no job starts, though PUSH is still accepted.
 ``CTRL.RESUME`` clears the halt. ``CTRL.ABORT`` empties the job queue in the
-cycle of the write and unwinds the running job, which ends with ABORTED. Queued
-jobs that are removed leave no result entry. An abort does not change the halt.
+cycle of the write and unwinds the running job, which ends with ABORTED unless
+`Where requests meet`_ gives another outcome. Queued jobs that are removed leave
+no result entry. An abort does not change the halt.
 
 A job starts only when the result queue holds at most three entries, so its
 entry is reserved and a job never waits to end. With four results waiting,
@@ -1416,7 +1420,7 @@ Where requests meet
    * - A job finishing into a full result queue
      - Cannot happen, because a job starts only with its entry reserved
    * - ABORT at job start (checks or table copy)
-     - The job ends ABORTED and no AXI transaction is issued after the abort. An ABORT written in the cycle before the end cycle of a job that fails its checks, or later, leaves it CONFIG.
+     - The job ends ABORTED and no AXI transaction is issued after the abort. An ABORT written in the cycle before the end cycle of a job that fails its checks, or in that end cycle, leaves it CONFIG.
    * - ABORT with no running job
      - The job queue is emptied. No result, no interrupt.
    * - ABORT and PUSH in one write
