@@ -41,15 +41,18 @@ report it as a known issue rather than a failure. That file holds one test,
        the accuracy sweep over 10,000 targets), each with a shorter form in CI
        that still measures its figure
    * - Layout is unit by unit, and neither whole top is laid out. The wires
-       between units, the unit-side part of each port net and the glue cells
-       of each top have no layout, and the clock tree at the top is not built
+       between units and the glue cells have no layout, the routed part of each
+       boundary net inside its unit is not annotated in the assembled timing,
+       and the clock tree at the top is not built
      - ``make pnr-top-timing`` times each block assembled from its routed units
        and their parasitics. It takes the top's clock tree to balance the
-       units' latest sinks, and it covers the missing wires by an allowance of
-       400 ps of setup slack on every path through a unit boundary (about
-       100 ps a wire for up to four wires), which is not measured. The worst
-       such path keeps +696.1 ps (``anm_cfar``, WC). Hold is checked without
-       wire delay
+       units' latest sinks exactly, and asks every path through a unit
+       boundary to keep 400 ps of setup slack for the wires it leaves out,
+       which is not measured. The worst such path keeps +696.1 ps
+       (``anm_cfar``, WC). Hold through a boundary is checked without wire
+       delay, with the hold uncertainty of the SDC (20 ps) as the only margin
+       for the skew of a real tree. The worst such path keeps +4.9 ps
+       (``anm_cfar``, BC)
    * - Hold at the fast corner after routing is below the repair margin in
        eleven units of the CFAR block and four of the angle block (lowest
        ``anm_dres`` +3.5 ps, ``anm_rowbuf`` +4.4 ps and ``anm_angle_fft`` +5.3
@@ -84,10 +87,19 @@ report it as a known issue rather than a failure. That file holds one test,
      - The os unit testbench compares every cell against a sorted union, the os
        checker bounds Z and the CMLD2D sum on every cell of every run, and
        every split position is a cover point
-   * - The DONE bound of the sequencer is proved against fixed response times
-       (C = 2, A = 4, E = 4 and a drain of 4 cycles)
-     - Other response times, clutter traffic included, are checked against the
-       same formula by the sequencer's checker in simulation only
+   * - The job-end bounds are proved for the sequencer alone, with the units
+       and the peer answering within fixed waits as the sequencer sees them (2
+       cycles for a read command, 4 for a map row ack, 4 from the last
+       read-back command to the frame's end and 4 for the unwind drain). No
+       proof, assertion or test compares a job's end with the bounds as the
+       specification states them at the ports (the 98 cycles and c + 2 of the
+       drain time, and C, A and E at the ports)
+     - In simulation the sequencer's checker (``anm_ctl_bound_chk``) compares
+       the end of every job, clutter traffic included, with the same formulas,
+       computed from waits of its own: the wait of a read command at its
+       handshake, the longest gap between map row acks while a row is owed,
+       the time from the last read-back command to the end and the unwind time
+       until every unit is idle. These are internal times, not the port values
    * - The row-buffer proof tracks slot ownership, not the data in the slots
      - Data through the row buffer is checked by the top-level cases
    * - The clutter checker proves that ``cm_room`` never rises early, not that
@@ -213,8 +225,25 @@ report it as a known issue rather than a failure. That file holds one test,
        while the RTL rounds (q + 1) >> 1 on an exact quotient, so the two could
        differ by 1 LSB at an exact half
      - Found by reading, not by a failing case. The offsets are compared within
-       8 LSB of the double model on every record, and the angle model follows
-       the RTL's integer rule exactly
+       8 LSB of the model's rounded value on every record, and the angle model
+       follows the RTL's integer rule exactly
+   * - The testbench compares the SNR field and the range and Doppler offsets
+       with the model's rounded values within 2 LSB and 8 LSB, so it accepts
+       up to 2.5 LSB and 8.5 LSB from the double-precision values that the
+       specification bounds by 2 LSB and 8 LSB
+     - The model (``dv/model/anm_model.py``) hands over ``round(256*SNR)`` and
+       the rounded offsets, not the doubles, and the record compare of
+       ``dv/tb/anm_tb_pkg.sv`` sets its tolerances on those. Found by reading,
+       not by a failing case. The SNR and offset figures of the README come
+       from the same compare
+   * - No case or check covers SALIAS with D = 0, which the specification sets
+       for a stagger job with two or more looks and M >= 1
+     - The sequencer's bound checker leaves the SALIAS bit out of its compare
+       when D = 0, because its fold arithmetic takes positions modulo
+       Q = D*2^16 and would divide by zero. The directed cases with D = 0
+       (``cfg_doppler``, ``cfg_multi``) run without stagger, and the random
+       generator draws D >= 1. The fold unit and the model both take every
+       position as 0 there and set SALIAS, found by reading
    * - The accuracy figures of the angle block (``targets-angle``) hold for a
        per-look peak magnitude of 2^14 or more, and the targets draw peaks from
        2^16 to 2^22
@@ -240,33 +269,28 @@ report it as a known issue rather than a failure. That file holds one test,
        ``[8:0]`` in ``anm_cfar`` and ``anm_ctl`` and ``ANM_PIDX_W`` wide in
        ``anm_decide``
      - The release notes of 2.0.3 list each with its reason. ``sh_wr_addr`` has
-       the same width in all three, and was found after the layout of release
-       2.0.3 had started
+       the same width in all three, and the name is left for the next change of
+       those files
    * - The stop and timeout bounds of the sequencer's bound checker
        (``a_stop_bound``, ``a_timeout_bound`` in ``anm_ctl_bound_chk``) read a
        start time of 0 in the first cycle of an unwind, so when a unit is busy
        in that cycle the drain they allow is at least the job's age
-     - Found by reading the checker while measuring the drain time Δ of the
-       specification. The bound of the specification was measured on 97
-       unwound jobs of the existing cases and a sweep of 75 abort points, and
-       every job met it. The DONE bound of the same checker is not affected
+     - Found by reading. The DONE bound of the same checker is not affected
    * - The clutter, blanking and offset rules of the decide and peak checkers
        look back over the 17-cycle cell latency, so they are not checked in
        the first 17 cycles after a reset
      - A cell that enters after the reset reaches these outputs no sooner
        than 17 cycles later. The latency rules of both checkers are held off
        over the same cycles by a counter that the reset clears
-   * - The angle block's cases with a one-cycle reset (``reset_short_job``,
-       ``reset_short_unwind``) fail before the checker mend only in the
-       simulator. Under Verilator no placement of the reset fired an angle
-       checker before the mend
+   * - Under Verilator the angle block's cases with a one-cycle reset
+       (``reset_short_job``, ``reset_short_unwind``) would pass with checkers
+       that look back across the reset. Only the simulator run catches such a
+       checker in the angle block
      - Verilator reads a disable condition before the clock edge and the
-       simulator after it, so only the simulator sampled the state from before
-       the reset. Both run these cases in ``make test``, and the CFAR cases
-       failed in both
-   * - The checkers that take the reset as sampled at the clock edge keep the
-       line breaks they had, so they are not exactly as Verible would format
-       them
+       simulator after it. Both run these cases in ``make test``, and the CFAR
+       block's one-cycle reset cases catch it in both
+   * - The disable clauses of the checkers are not laid out as Verible would
+       format them
      - Verible splits ``$sampled(rst_n)`` of each disable clause over three
        lines. Only the bound checkers are affected, not the RTL
    * - The planted-fault and hold-fault scripts work in ``build/`` whatever
