@@ -55,7 +55,7 @@ module anm_angle_fft_chk (
   logic cleared_reg;
 
   always_ff @(posedge clk) begin
-    cleared_reg <= job_clear;
+    cleared_reg <= rst_n && job_clear;
   end
 
   wire handshake_on = rst_n && !job_clear && !cleared_reg;

@@ -482,46 +482,46 @@ module anm_axi_rd_chk #(
   else $error("R beat for an ID with no burst outstanding");
 
   a_client0_order :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out) out_fire[0] |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind || job_clear) out_fire[0] |->
       r_level[0] > 0 && out_data[0] == head_data[0])
   else $error("client 0 beat out of R order, duplicated or invented");
 
   a_client1_order :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out) out_fire[1] |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind || job_clear) out_fire[1] |->
       r_level[1] > 0 && out_data[1] == head_data[1])
   else $error("client 1 beat out of R order, duplicated or invented");
 
   a_client2_order :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out) out_fire[2] |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind || job_clear) out_fire[2] |->
       r_level[2] > 0 && out_data[2] == head_data[2])
   else $error("client 2 beat out of R order, duplicated or invented");
 
   // Client 2 has no ready, so every beat taken on R must reach it in the
   // next cycle unless the job is flushing
   a_client2_prompt :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind || job_clear)
       r_level[2] == 0 || out_fire[2])
   else $error("client 2 beat held back");
 
   a_client2_run :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind || job_clear)
       out_fire[2] |-> run_beats[2].size() > 0)
   else $error("client 2 beat beyond its commands");
 
   a_client0_run :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out) out_fire[0] |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind || job_clear) out_fire[0] |->
       out0_tag == head0_tag && out0_last == head_last[0])
   else $error("client 0 tag or run end wrong");
 
   a_client0_sink :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind || job_clear)
       !(cube_valid && mapbk_valid) &&
       (!cube_valid || cube_tag[`ANM_RTAG_SINK] == `ANM_SINK_CUBE) &&
       (!mapbk_valid || mapbk_tag[`ANM_RTAG_SINK] == `ANM_SINK_MAPBK))
   else $error("client 0 beat on the wrong sink");
 
   a_client1_run :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live_out)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || unwind || job_clear)
       out_fire[1] |-> snap_last == head_last[1])
   else $error("client 1 run end wrong");
 

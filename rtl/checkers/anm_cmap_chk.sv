@@ -191,17 +191,17 @@ module anm_cmap_chk (
   end
 
   a_rd_only_reading :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       rd_cmd_valid |-> reads && job_run && !rd_done)
   else $error("cmap: read request outside a reading job or past the frame");
 
   a_rd_addr :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       rd_cmd_valid |-> rd_cmd_addr == rd_exp_addr)
   else $error("cmap: read of row %0d chunk %0d look %0d at %h", rd_d, rd_k, rd_l, rd_cmd_addr);
 
   a_rd_beats :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       rd_cmd_valid |-> int'(rd_cmd_beats) == rd_exp_beats)
   else $error("cmap: read of %0d beats, expected %0d", rd_cmd_beats, rd_exp_beats);
 
@@ -260,7 +260,7 @@ module anm_cmap_chk (
   end
 
   a_beat_requested :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       rd_valid |-> q_head != q_tail)
   else $error("cmap: read beat with no request outstanding");
 
@@ -277,12 +277,12 @@ module anm_cmap_chk (
 
   for (genvar g = 0; g < Looks; g++) begin : g_fifo
     a_reserved_limit :
-    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
         taken[g] + offered[g] - freed[g] <= FifoBeats)
     else $error("cmap: look %0d has more than %0d beats reserved", g, FifoBeats);
 
     a_credit :
-    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
         int'(credit[g*CreditW+:CreditW]) == FifoBeats - (taken[g] + offered[g] - freed[g]))
     else
       $error(
@@ -293,7 +293,7 @@ module anm_cmap_chk (
       );
 
     a_beat_has_space :
-    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
         rd_valid && head_look == g |-> arrived[g] < taken[g] && arrived[g] - freed[g] < FifoBeats)
     else $error("cmap: beat of look %0d with no reserved space", g);
   end
@@ -337,26 +337,26 @@ module anm_cmap_chk (
   else $error("cmap: cm_room low with the map off");
 
   a_step_room :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live) cm_step |-> cm_room)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush) cm_step |-> cm_room)
   else $error("cmap: step issued without room");
 
   a_room_words :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       cm_room && reads && frame_open |-> !words_missing)
   else $error("cmap: room for a claim whose word has not arrived");
 
   a_room_stage :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       cm_room && writes && frame_open |-> !stage_full)
   else $error("cmap: room for a claim that would overflow the staging");
 
   a_stage_claims :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       claim_chunks - freed_chunks <= StageSlots)
   else $error("cmap: more chunks claimed than the staging holds");
 
   a_word_claimed :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       ws_valid && reads |-> int'(ws_col) % Lanes != 0 || cell_beats < claim_beats)
   else $error("cmap: cell arrived before its claim");
 
@@ -450,28 +450,28 @@ module anm_cmap_chk (
   end
 
   a_word_present :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       now_valid && reads |-> now_present)
   else $error("cmap: cell arrived before its clutter word");
 
   a_update_word :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       cell_valid[TestStage] |-> update_word == exp_word[TestStage])
   else $error("cmap: clutter word of the cell differs from the word read");
 
   a_update_cut :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       cell_valid[TestStage] |-> update_cut == exp_cut[TestStage])
   else $error("cmap: CUT of the cell differs from ws_look");
 
   a_new_valid :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       new_valid == cell_valid[UpdateStage])
   else $error("cmap: updated word not at its stage");
 
   for (genvar g = 0; g < Looks; g++) begin : g_update
     a_update :
-    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
         cell_valid[UpdateStage] && g < looks |->
         new_word[g*WordW+:WordW] == exp_new[UpdateStage][g*WordW+:WordW])
     else
@@ -485,7 +485,7 @@ module anm_cmap_chk (
 
   for (genvar g = 0; g < Looks; g++) begin : g_blank
     a_blank_word :
-    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
         cell_valid[UpdateStage] && exp_blank[UpdateStage][g] |->
         new_word[g*WordW+:WordW] == exp_keep[UpdateStage][g*WordW+:WordW])
     else
@@ -498,13 +498,13 @@ module anm_cmap_chk (
   end
 
   a_look_pass :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       cell_valid[PassStage] && tests |->
       ((cm_look_pass ^ exp_look_pass[PassStage]) & ((4'd1 << looks) - 4'd1)) == '0)
   else $error("cmap: look pass %b, expected %b", cm_look_pass, exp_look_pass[PassStage]);
 
   a_pool_pass :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       cell_valid[PassStage] && tests |-> cm_pool_pass == exp_pool_pass[PassStage])
   else $error("cmap: pooled pass %b, expected %b", cm_pool_pass, exp_pool_pass[PassStage]);
 
@@ -610,17 +610,17 @@ module anm_cmap_chk (
   end
 
   a_wr_only_writing :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       wr_req_valid |-> writes && wr_reqs < rows * chunks * looks)
   else $error("cmap: write request outside a writing job or past the frame");
 
   a_wr_addr :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       wr_req_valid |-> wr_req_addr == wr_exp_addr)
   else $error("cmap: write of row %0d chunk %0d look %0d at %h", wr_d, wr_k, wr_l, wr_req_addr);
 
   a_wr_beats :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       wr_req_valid |-> int'(wr_req_beats) == wr_exp_beats &&
       int'(wr_req_last_words) == wr_exp_words)
   else
@@ -633,12 +633,12 @@ module anm_cmap_chk (
     );
 
   a_data_after_request :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       wr_data_valid |-> beats_sent < beats_requested)
   else $error("cmap: write beat offered before its request was taken");
 
   a_ack_owed :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       wr_ack |-> wr_acks < wr_reqs)
   else $error("cmap: ack with no write request outstanding");
 
@@ -649,7 +649,7 @@ module anm_cmap_chk (
   else $error("cmap: not idle while unwinding");
 
   a_idle_frame :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !live)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || flush)
       idle && job_run && writes |-> wr_reqs == rows * chunks * looks && wr_acks == wr_reqs &&
       beats_sent == beats_requested)
   else $error("cmap: idle in the run state before the frame's writes are acknowledged");

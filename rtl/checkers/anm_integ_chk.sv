@@ -34,7 +34,7 @@ module anm_integ_chk (
 
   // Both flushes drop the queue, so the fork rules pause around them
   logic flush_seen_reg;
-  always_ff @(posedge clk) flush_seen_reg <= job_clear || unwind;
+  always_ff @(posedge clk) flush_seen_reg <= rst_n && (job_clear || unwind);
   wire fork_rst_n = rst_n && !job_clear && !unwind && !flush_seen_reg;
 
   anm_handshake_chk #(

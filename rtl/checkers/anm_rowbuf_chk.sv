@@ -67,7 +67,7 @@ module anm_rowbuf_chk #(
 );
 
   logic flush_seen_reg;
-  always_ff @(posedge clk) flush_seen_reg <= job_clear || unwind;
+  always_ff @(posedge clk) flush_seen_reg <= rst_n && (job_clear || unwind);
   wire hs_rst_n = rst_n && !job_clear && !unwind && !flush_seen_reg;
 
   // Handshakes
