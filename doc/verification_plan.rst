@@ -108,7 +108,9 @@ reset after the edge, so the simulator would start attempts on the edge that
 releases a one-cycle reset, with the state from before it. A property that
 looks back n edges with ``$past``, ``$rose``, ``$fell`` or ``$stable`` also
 waits until those n edges are out of reset, through ``$past(rst_n)`` or a count
-of the edges since reset.
+of the edges since reset. A flag of a checker that holds rules off after a
+``job_clear`` or an unwind is cleared by the reset, so the rules run again in
+the first cycle after it.
 
 .. list-table::
    :header-rows: 1
