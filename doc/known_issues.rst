@@ -4,7 +4,7 @@ Known issues
 
 Every feature of both specifications is built and runs at the top level, and
 no known issue corrupts data or hangs either block. One target is missed, CI
-on two cores runs past its aim, and the other issues are limits of the proofs,
+on two cores runs past its aim and past 100 minutes, and the other issues are limits of the proofs,
 the layout and the tests, each with the reason it stands and what covers the
 gap.
 
@@ -28,18 +28,20 @@ report it as a known issue rather than a failure. That file holds one test,
        and the rule of review finding 27 then reports the record as ambiguous.
        The measured false-alarm rate predicts 1.02% of such records, and 1.08%
        were seen
-   * - CI takes 80 minutes 43 seconds pinned to two cores (``.ci/run`` from a
-       clean clone with an empty HOME, while the other six cores of the machine
-       ran the release runs), above the aim of half an hour
-     - The test step is 68% of the CPU time. Most of it goes to the 197
-       top-level Verilator runs of the CFAR block, its 74 simulator runs from
+   * - CI takes 105 minutes 30 seconds pinned to two cores (``.ci/run`` from a
+       clean clone with an empty HOME, nothing else running), above the aim of
+       half an hour and above the 100 minutes that we hold a two-core run to.
+       With the release runs on the other six cores it took 126 minutes 29
+       seconds
+     - The test step is 60% of the CPU time. Most of it goes to the 199
+       top-level Verilator runs of the CFAR block, its 76 simulator runs from
        unknown state and the Verilator build of its testbench, and ``anm_os``
-       takes about 45% of a run's time. The angle block adds about 950 s of CPU
-       time in all (its cases, chained cases, unit testbenches, two proofs and
-       16 planted-fault rows). The long runs stay in release targets (the full
-       throughput, the long random regressions, every case in the simulator and
-       the accuracy sweep over 10,000 targets), each with a shorter form in CI
-       that still measures its figure
+       takes about 45% of a run's time. The machine of that run was slow: the
+       same proofs took 1,097 s of CPU time against 613 s for release 2.0.3,
+       whose CI took 80 minutes 43 seconds. The long runs stay in release
+       targets (the full throughput, the long random regressions, every case in
+       the simulator and the accuracy sweep over 10,000 targets), each with a
+       shorter form in CI that still measures its figure
    * - Layout is unit by unit, and neither whole top is laid out. The wires
        between units and the glue cells have no layout, the routed part of each
        boundary net inside its unit is not annotated in the assembled timing,

@@ -7,6 +7,44 @@ figures of the current release are in the README's measured results, and how
 they were run is on the sign-off page (``doc/signoff.rst``).
 
 
+Release 2.0.4
+=============
+
+This release mends the checkers for a reset of one cycle, makes the
+release synthesis fail on negative slack, and times the paths between units.
+Its only logic change is in the angle block's top.
+
+* Checkers. A reset of one rising edge fired the block's own checkers, because
+  their sampled-value functions looked back across the reset and the
+  simulator ran the attempts of the reset edge itself. Every disable clause
+  now takes the reset as sampled at the edge, and every rule that looks back n
+  edges requires those edges to be out of reset. The flags that hold rules off
+  after a ``job_clear`` or an unwind are cleared by the reset. Four top-level
+  cases reset for one edge in mid-job and during an unwind (``rst_short_job``,
+  ``rst_short_unwind``, ``angle/reset_short_job``,
+  ``angle/reset_short_unwind``). They failed before the mend, the angle
+  cases in the simulator only.
+* Synthesis. Every synthesis target, and the unit synthesis of each layout,
+  fails on negative slack, on a negative layout estimate and on a clock that
+  synthesis could not reach. ``make synth`` and ``make synth-angle`` are
+  steps of ``make pnr``.
+* Timing between units. ``make pnr`` lays out every instance of both tops at
+  the size its top gives it (``anm_os`` at full size, and the angle block's
+  read and write masters as units of their own), and ``make pnr-top-timing``
+  times each block assembled from its routed units and their parasitics.
+  The angle block's top now takes PREADY from its register file alone,
+  because the AND gate with ``rst_n`` at the top left the ``rst_n`` to
+  ``s_apb_pready`` path short of hold at BC. The APB front end already holds
+  PREADY low in reset.
+* Specifications. The interface specification gives the cycles in which a
+  burst may still start after an unwind cause, the order of an ABORT and an
+  error response in one cycle, the drain time in terms of the ports, a
+  job-end example with response times measured at the ports, the outcome of
+  an ABORT near a CONFIG end or after the last write response, what the SNR
+  field is compared with and the fold check with D = 0. The angle
+  specification gives the end of a job three cycles after its last record's
+  write response, and the outcome of an ABORT in those cycles.
+
 Release 2.0.3
 =============
 

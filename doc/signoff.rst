@@ -40,8 +40,7 @@ Slacks are in picoseconds, areas in square microns with the RAM macros, and
 cells are the routed cells without fill and tap cells. Every unit has 0 DRC
 violations and 0 unrouted nets, and its routed netlist is proved equal to its
 RTL. All 21 units were laid out on the release 2.0.4 RTL (see `Release
-runs`_). Every unit laid out before gave the same figures as in release 2.0.3,
-apart from ``anm_os``, which is now laid out at full size.
+runs`_).
 
 ==============  ====  =======  ==========  ======  ========  =======  ========  =======
 Unit            Size  Cells    RAM macros  Area    WC setup  WC hold  BC setup  BC hold
@@ -95,49 +94,50 @@ be put together from its routed units. The top's glue, the few gates between
 the units, is synthesized with every unit a black box and linked with the
 routed netlists of the units. Each unit's extracted parasitics are read under
 its instance, and the block is timed at the WC and BC corners with the
-libraries and SDC of the unit layouts, so the budgets of the SDC now apply
-only at the block's own ports, which face the SoC. The script is
+libraries and SDC of the unit layouts, so the budgets of the SDC apply only
+at the block's own ports, which face the SoC. The script is
 ``syn/top_timing.tcl``.
 
 Two parts of the block have no layout, and the timing takes them as follows:
 
 * Clock. Each unit has its own tree. We take the top-level tree to balance
-  the units: each unit's clock pin gets the source latency that brings its
-  latest sink level with the latest sink of the block, and the block's ports
-  are timed from that level too. The units keep the skew of their own trees.
-* Wires. A net that crosses a unit boundary keeps the parasitics of its parts
-  inside the units. Its part at the top, and the unit-side part of each port
-  net, are not annotated (the ``unannotated`` and ``partial`` drivers below),
-  so they count as wires of no delay. In their place every path through a
-  unit boundary must keep an allowance of ``TOP_WIRE_PS`` = 400 ps of setup
-  slack, about 100 ps for each of up to four top-level wires. Hold is checked
-  without the allowance, because wire delay only helps it.
+  the units exactly. Each unit's clock pin gets the source latency that brings
+  its latest sink level with the latest sink of the block, and the block's
+  ports are timed from that level too. The units keep the skew of their own
+  trees. The skew that a real top-level tree would add between units is not
+  modelled, and only the hold uncertainty of the SDC (20 ps) stands for it.
+* Wires. Only nets that lie wholly inside a unit are annotated. A net that
+  crosses a unit boundary has no parasitics in this timing (the unannotated
+  and partly annotated drivers below), neither its part at the top, which has
+  no layout, nor its part inside each unit, which was routed with the unit.
+  Both count as wires of no delay. In their place every path through a unit
+  boundary must keep ``TOP_WIRE_PS`` = 400 ps of setup slack. We took about
+  100 ps for each of up to four wires, and neither these delays nor the number
+  of wires on a path is measured. Hold is checked without the allowance,
+  because wire delay only helps it.
 
 The step fails on negative setup or hold slack anywhere in the block, on a
 path through a unit boundary with less setup slack than the allowance, on a
 timing run that did not end cleanly and on a missing or unparsed report.
 Slacks are in picoseconds.
 
-=========  ======  =======  =====  ========  ==========  ========  ===========  ==========
-Block      Corner  Setup    Hold   Crossing  Boundaries  Crossing  Unannotated  Top clock
-                                   setup                 hold      drivers      delay, max
-=========  ======  =======  =====  ========  ==========  ========  ===========  ==========
-anm_cfar   WC      +489.2   +22.0  +696.1    1           +49.1     1,765        330.4
-anm_cfar   BC      +1310.3  +3.5   +1310.3   2           +4.9      1,765        194.4
-anm_angle  WC      +849.5   +36.5  +924.3    2           +59.0     820          221.5
-anm_angle  BC      +1392.4  +5.8   +1392.4   2           +6.4      820          115.9
-=========  ======  =======  =====  ========  ==========  ========  ===========  ==========
+=========  ======  =======  =====  ========  ==========  ========  ===========  ==========  ==========
+Block      Corner  Setup    Hold   Crossing  Boundaries  Crossing  Unannotated  Partly      Top clock
+                                   setup                 hold      drivers      annotated   delay, max
+=========  ======  =======  =====  ========  ==========  ========  ===========  ==========  ==========
+anm_cfar   WC      +489.2   +22.0  +696.1    1           +49.1     1,765        6,888       330.4
+anm_cfar   BC      +1310.3  +3.5   +1310.3   2           +4.9      1,765        6,888       194.4
+anm_angle  WC      +849.5   +36.5  +924.3    2           +59.0     820          628         221.5
+anm_angle  BC      +1392.4  +5.8   +1392.4   2           +6.4      820          628         115.9
+=========  ======  =======  =====  ========  ==========  ========  ===========  ==========  ==========
 
 The worst path of each block is inside a unit, as in that unit's own layout.
 The worst path through a unit boundary of the CFAR block at WC runs from the
-job word in ``anm_regs`` into the row address adder of ``anm_ctl``. The path
-from the sequencer's state through ``unwind``, the read master's
-``rd0_cmd_ready`` and back into the sequencer's command registers keeps
-+1473.6 ps at WC (a one-off query on the same run). At BC and in the angle block the worst such paths run
-between the block's own ports through the register file (APB address to
-PRDATA). The worst hold path through a boundary is an AXI address register
-driving its port. The timing of the CFAR block takes about a minute and 4 GB
-for each corner.
+job word in ``anm_regs`` into the row address adder of ``anm_ctl``. At BC and
+in the angle block the worst such paths run between the block's own ports
+through the register file (APB address to PRDATA). The worst hold path through
+a boundary is an AXI address register driving its port. Boundaries counts the
+unit boundaries that the worst setup path through a boundary passes.
 
 
 Layout notes
@@ -209,24 +209,29 @@ The os unit
 -----------
 
 ``anm_os`` is the largest unit, 442,662 routed cells at full size
-(``MAX_TR=32``), because the Doppler sort and split select of the 2D
-estimators do not shrink with ``MAX_TR`` (211,188 cells at ``MAX_TR=4``). Its
-layout took 38 minutes on three cores of a loaded machine, the longest of
-``make pnr``. Unit synthesis gives 394,063 cells and +319.0 ps of slack on the
+(``MAX_TR=32``), and most of it is the 17-lane pick of the 2D estimators. Its
+synthesis, layout and equivalence check took 31 minutes on three cores, the
+longest of ``make pnr``. Unit synthesis gives 394,063 cells and +319.0 ps of slack on the
 timed netlist (+341 ps by the layout estimate). ``anm_winsum``,
-``anm_decide``, ``anm_dres``, ``anm_peak``, ``anm_cmap``, ``anm_regs`` and the
-angle block's transform and peak units are above 40,000 cells too, and are
-laid out at full size as units of their own.
+``anm_decide``, ``anm_dres``, ``anm_peak``, ``anm_cmap``, ``anm_rowbuf``,
+``anm_regs`` and the angle block's transform and peak units are above 40,000
+cells too, and are laid out at full size as units of their own.
 
 
 Release runs
 ============
 
-For release 2.0.3 the release targets below ran on its final tree, on one
-machine of eight cores. ``make pnr`` had six cores to itself by ``taskset``,
-while CI ran on the other two, and the later runs shared the same six cores.
-The times include that sharing. Four runs were not repeated, because the
-logic did not change, and the table gives the release each comes from.
+For release 2.0.4 the release targets below ran on one machine of eight
+cores, while CI ran on two of them by ``taskset``. The layouts had the other
+six cores, and the simulation runs shared those six at a lower priority, so
+their times include that sharing. The first ``make pnr`` invocation was
+stopped after five units (``anm_winsum``, ``anm_decide``, ``anm_rowbuf``,
+``anm_cmap``, ``anm_regs``) had been laid out and proved, on a tree that
+differed from the final one only in comments and documents. The other 16
+units were then laid out by ``make -k -j2`` on their ``pnr-flow-<unit>``
+targets with the same settings, and the later steps of ``make pnr`` ran one
+after another. Runs that were not repeated, because neither their logic nor
+their checkers changed, give the release they come from.
 
 .. list-table::
    :header-rows: 1
@@ -236,86 +241,87 @@ logic did not change, and the table gives the release each comes from.
      - Tree
      - Jobs and time
      - Result
-   * - ``make pnr``
-     - Release 2.0.3, final tree
-     - Two units at a time on six cores (``PNR_JOBS=2``, ``PNR_CORES=3``). The
-       layouts took 1,865 s, and with both syntheses and both gate-level runs
-       after them the invocation took 1,974 s (32.9 minutes)
-     - 19 of 19 units routed clean and proved equal (report below)
+   * - ``make pnr`` (layouts)
+     - Release 2.0.4
+     - Two units at a time on six cores (``PNR_JOBS=2``, ``PNR_CORES=3``).
+       The 16 units of the second part took 3,280 s
+     - 21 of 21 units routed clean and proved equal (report below)
+   * - ``make pnr-top-timing``
+     - Release 2.0.4
+     - 157 s for both blocks in ``make pnr``
+     - Both blocks pass at WC and BC (`Timing of the assembled blocks`_)
    * - ``make synth``
-     - Release 2.0.3
-     - In ``make pnr``
+     - Release 2.0.4
+     - 121 s in ``make pnr``
      - 962,699 cells, 302,439 um^2 with the RAM macros, worst slack +25.4 ps on
-       the timed netlist (``anm_winsum`` lead-sum pipeline) and +5 ps on the
-       layout estimate. Release 2.0.2 gave 959,038 cells and +76.3 ps with the
-       same logic
+       the timed netlist (``anm_winsum`` lead-sum pipeline) and +5 ps by the
+       layout estimate, which the step requires to be positive
    * - ``make synth-angle``
-     - Release 2.0.3
-     - In ``make pnr``
+     - Release 2.0.4
+     - 28 s in ``make pnr``
      - 199,795 cells, 46,118 um^2 with the RAM macros, worst slack +244.5 ps on
        the timed netlist (``anm_angle_cal`` coefficient product) and +240 ps by
-       the layout estimate, as in release 2.0.2
+       the layout estimate
    * - ``make gate``
-     - Release 2.0.3 netlist
-     - 21 s in ``make pnr``
+     - Release 2.0.4 netlist
+     - 46 s in ``make pnr``
      - ca_one_look passes (458 checks), every control output known in and after
        reset
    * - ``make gate-angle``
-     - Release 2.0.3 netlist
-     - 3 s in ``make pnr``
+     - Release 2.0.4 netlist
+     - 8 s in ``make pnr``
      - grid_32x2 passes (1,007 checks), every control output known in and after
        reset
    * - ``make hold-faults``
-     - Release 2.0.3
-     - 433 s with two jobs
+     - Release 2.0.4
+     - 661 s with two jobs
      - 25 of 25 rows caught
    * - ``make test-full``
-     - Release 2.0.3
-     - 2,936 s with four jobs on six cores shared with other release runs
-     - All 197 top-level runs of the CFAR block (179 cases and 18 seeds) pass
-       in the simulator from unknown state (852,546 checks) and under
+     - Release 2.0.4
+     - 5,281 s with three jobs
+     - All 199 top-level runs of the CFAR block (181 cases and 18 seeds) pass
+       in the simulator from unknown state (858,146 checks) and under
        Verilator. The angle and chained cases run as in ``make test``, and the
        13 unit testbenches of both blocks pass in both. 36 of 37 targets pass,
        and ``targets-stagger`` fails as its known issue
    * - ``make test-full-frame``
-     - Release 2.0.3
+     - Release 2.0.4
      - One job each, in the same invocation as ``make random-long``.
-       dir_full_frame took 18 s to generate and 198 s to simulate,
-       bl_frame_full 34 s and 352 s
+       dir_full_frame took 19 s to generate and 215 s to simulate,
+       bl_frame_full 32 s and 299 s
      - dir_full_frame passes (34,646 checks, 7.96 samples a cycle).
        bl_frame_full passes in 6,578,104 cycles (7.65 samples a cycle over both
        passes, 69,400 checks)
    * - ``make random-long``
-     - Release 2.0.3
-     - 2,343 s for this and ``make test-full-frame`` with three jobs on six
-       shared cores
+     - Release 2.0.4
+     - 2,642 s for this and ``make test-full-frame`` with three jobs
      - Seeds 1001 to 1100 pass (1,393,655 checks), with stagger and blanking
        jobs among the others
    * - ``make test-angle-top-all``, ``make release-dir_wide_os2d_full``
-     - Release 2.0.3
-     - 214 s with two jobs on two cores
-     - All 49 angle cases and 3 seeds pass in the simulator from unknown state
-       (77,070 checks). dir_wide_os2d_full passes (9 s to generate, 178 s to
+     - Release 2.0.4
+     - 254 s with two jobs
+     - All 51 angle cases and 3 seeds pass in the simulator from unknown state
+       (87,072 checks). dir_wide_os2d_full passes (11 s to generate, 221 s to
        simulate)
-   * - ``make mutant-equiv`` of M22, M47, M64 and M88
-     - Release 2.0.3
-     - 39 s, 58 s, 299 s and 101 s, one after another on two cores
-     - All four proved equivalent
-   * - ``make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=``
-     - Release 2.0.2, not repeated
-     - 12.7 minutes on four cores
-     - See the os unit at full size
    * - ``make random-angle-long``
-     - Release 2.0.1, not repeated
-     - Not recorded
+     - Release 2.0.4
+     - 19 s with two jobs
      - Seeds 101 to 140 pass under Verilator (127,592 checks)
+   * - ``make mutant-equiv`` of M88
+     - Release 2.0.4
+     - 172 s on two cores
+     - Proved equivalent
+   * - ``make mutant-equiv`` of M22, M47 and M64
+     - Release 2.0.3, not repeated
+     - 39 s, 58 s and 299 s, one after another on two cores
+     - All three proved equivalent
    * - ``make test-angle-throughput-full``
-     - Release 2.0, not repeated
-     - Not recorded
+     - Release 2.0.4
+     - 282 s with three jobs
      - 4,096 records of four looks in 9,110,934 cycles (2,224.3 a record), of
        two looks in 4,556,184 and of one look in 2,278,828 cycles
    * - ``make targets-angle-full``
-     - Release 2.0, not repeated
+     - Release 2.0, not repeated (the angle model alone)
      - Not recorded
      - 9,943 peak bins compared and none differ (57 within the fixed-point
        bound, none of them moved). Offsets worst 1.18 LSB of 2^-12 bin, power
@@ -327,7 +333,7 @@ The report of the ``make pnr`` run gives one line a unit.
 
    anm_winsum cells=172489 macros=0 area=23965.5 wc_setup=698.2 wc_hold=10.4 bc_setup=1716.7 bc_hold=8.1 drc=0 unrouted=0 eq=proved size=full
    anm_decide cells=131096 macros=1 area=22542.4 wc_setup=417.6 wc_hold=21.6 bc_setup=1435.1 bc_hold=7.7 drc=0 unrouted=0 eq=proved size=full
-   anm_os cells=211188 macros=0 area=29425.0 wc_setup=621.0 wc_hold=12.3 bc_setup=1934.3 bc_hold=7.6 drc=0 unrouted=0 eq=proved size=MAX_TR=4
+   anm_os cells=442662 macros=0 area=59837.3 wc_setup=713.2 wc_hold=26.7 bc_setup=1787.0 bc_hold=7.5 drc=0 unrouted=0 eq=proved size=full
    anm_rowbuf cells=48877 macros=24 area=73563.9 wc_setup=1421.4 wc_hold=10.5 bc_setup=1673.2 bc_hold=4.4 drc=0 unrouted=0 eq=proved size=full
    anm_cmap cells=50277 macros=32 area=14487.8 wc_setup=489.7 wc_hold=16.4 bc_setup=1688.6 bc_hold=5.8 drc=0 unrouted=0 eq=proved size=full
    anm_regs cells=40614 macros=2 area=12635.7 wc_setup=752.1 wc_hold=35.2 bc_setup=1294.9 bc_hold=13.7 drc=0 unrouted=0 eq=proved size=full
@@ -344,22 +350,24 @@ The report of the ``make pnr`` run gives one line a unit.
    anm_angle_peak cells=54140 macros=8 area=10324.4 wc_setup=849.4 wc_hold=27.6 bc_setup=1708.6 bc_hold=8.6 drc=0 unrouted=0 eq=proved size=full
    anm_angle_regs cells=29816 macros=6 area=6460.4 wc_setup=905.1 wc_hold=24.5 bc_setup=1381.9 bc_hold=11.1 drc=0 unrouted=0 eq=proved size=full
    anm_angle_ctl cells=3927 macros=0 area=478.7 wc_setup=1229.9 wc_hold=26.7 bc_setup=1629.5 bc_hold=10.7 drc=0 unrouted=0 eq=proved size=full
+   anm_angle_axi_rd cells=30170 macros=2 area=7540.4 wc_setup=1403.6 wc_hold=27.6 bc_setup=1677.7 bc_hold=12.9 drc=0 unrouted=0 eq=proved size=RD0_POOL_BEATS=8 RD1_POOL_BEATS=96 RD0_RUNS=8 RD1_RUNS=4
+   anm_angle_axi_wr cells=39831 macros=0 area=5704.1 wc_setup=1349.4 wc_hold=23.4 bc_setup=1692.7 bc_hold=8.9 drc=0 unrouted=0 eq=proved size=BUF_BEATS=8
 
 
 CI results
 ==========
 
-The top-level figures of ``make test`` for release 2.0.3 are 179 cases and 18
+The top-level figures of ``make test`` for release 2.0.4 are 181 cases and 18
 random seeds of the CFAR block (210 random jobs, 20 of them in stagger mode),
-all passing under Verilator from a random start state, and the 74 cases of
+all passing under Verilator from a random start state, and the 76 cases of
 ``dv/tests/sim_ci.tsv``, all passing in the simulator from unknown state too.
-The angle block adds 49 cases and 3 seeds, of which the 18 cases of
+The angle block adds 51 cases and 3 seeds, of which the 20 cases of
 ``dv/tests/angle_sim_ci.tsv`` also run in the simulator, and 4 chained cases
 run through both blocks.
 
 Coverage is taken from the top-level Verilator runs of ``make test`` alone.
 Every unit of the CFAR block reaches 100% of its lines and branches, with the
-same 32 lines and 6 branches excluded as in release 2.0.2, for the reasons in
+32 lines and 6 branches excluded for the reasons in
 ``dv/coverage/exclusions.txt``. All 243 cover points are hit, among them the
 three hold points of os. The table gives the covered lines and branches of
 each unit.
@@ -404,8 +412,8 @@ Total                  98.6% (2,315 of 2,349)  98.6% (718 of 728)
 axi_wr, reported only  74.6%                   65.4%
 =====================  ======================  ==================
 
-The planted-fault table holds 95 rows. On the release 2.0.3 RTL 89 are killed.
-68 rows moved with their lines, and none was left without its line. M22, M47, M64 and M88 are proved equivalent with
+The planted-fault table holds 95 rows. On the release 2.0.4 RTL 89 are killed.
+M22, M47, M64 and M88 are proved equivalent with
 ``make mutant-equiv``, and M06 and M18 are waived as equivalent with their
 reasons in the table. The 16 rows M82 to M97 are drawn from the angle block's
 units (8 control, 8 datapath). 15 of them are killed and M88 is proved
@@ -419,24 +427,27 @@ CI on two cores
 ===============
 
 CI time is measured with ``.ci/run`` from a clean clone with an empty HOME,
-pinned to two cores with ``taskset``. For release 2.0.3 every step passed on
+pinned to two cores with ``taskset``. For release 2.0.4 every step passed on
 the clone of the last commit that changed RTL or tests (later commits change
-only documents). The other six cores of the machine ran ``make pnr``, then
-``make test-full``, ``make hold-faults``, ``make random-long`` and the
-equivalence checks of the release for the whole time, so the test step took
-longer than it does on an idle machine (2,680 s for release 2.0.2).
+only documents), with nothing else running on the machine. The machine was
+slower than for release 2.0.3: the same proofs took 1,097 s of CPU time
+against 613 s. The installation took 25 s.
 
-================================  ===========  =====================
-Step                              Wall time    CPU time
-================================  ===========  =====================
-lint                              30 s         49 s
-elab                              1 s          2 s
-test                              3,263 s      6,349 s
-coverage                          7 s          8 s
-formal                            356 s        613 s
-mutants-ci                        1,170 s      1,884 s
-Whole run, with the installation  80 min 43 s  8,905 s in the steps
-================================  ===========  =====================
+================================  ============  ======================
+Step                              Wall time     CPU time
+================================  ============  ======================
+lint                              46 s          75 s
+elab                              3 s           3 s
+test                              3,780 s       7,501 s
+coverage                          15 s          15 s
+formal                            559 s         1,112 s
+mutants-ci                        1,903 s       3,788 s
+Whole run, with the installation  105 min 30 s  12,494 s in the steps
+================================  ============  ======================
+
+An earlier run of the same steps, with the layouts and release simulations of
+`Release runs`_ on the other six cores, took 126 min 29 s (test 5,156 s,
+formal 558 s, mutants-ci 1,789 s).
 
 Verilator options (loop unrolling, ``-O2``, ``-O3``, ``-Os``) and a
 reduced-size build were tried and gained nothing measurable.
@@ -483,9 +494,15 @@ Make targets
    * - ``make ci``
      - The six CI steps above, with the time of each
    * - ``make pnr``, ``make pnr-unit UNIT=...``
-     - Release checks: synthesis, layout at the WC and BC corners and
-       equivalence of every unit (or one), then ``make synth`` and
-       ``make gate``
+     - Release check: synthesis, layout at the WC and BC corners and
+       equivalence of every unit of both blocks, the timing of both assembled
+       blocks, then ``make synth``, ``make synth-angle``, ``make gate`` and
+       ``make gate-angle``. ``make pnr-unit`` runs the first three steps for
+       one unit
+   * - ``make pnr-top-timing``
+     - Timing of each block assembled from its routed units at WC and BC, with
+       400 ps of setup slack asked of every path through a unit boundary (a
+       step of ``make pnr``)
    * - ``make synth``, ``make synth-units``
      - Synthesis of the whole design, or of each unit, at the slow corner
    * - ``make gate``
@@ -503,7 +520,8 @@ Make targets
        ``make coverage``)
    * - ``make pnr-angle``
      - Release check of the angle block: layout and equivalence of its units,
-       then ``make synth-angle`` and ``make gate-angle``
+       the timing of the assembled angle block, then ``make synth-angle`` and
+       ``make gate-angle``
    * - ``make synth-angle``, ``make gate-angle``
      - Synthesis of the whole angle block, and one angle case on its netlist
        from unknown state
@@ -591,7 +609,7 @@ together leave out an estimator, a clutter mode or an interference mode.
      - no
      - yes
    * - Angle block: the reset, abort, watchdog, bus-error, config-error and
-       requests-meet cases of ``dv/tests/angle_sim_ci.tsv`` (18)
+       requests-meet cases of ``dv/tests/angle_sim_ci.tsv`` (20)
      - yes
      - yes
      - yes (``make test-angle-top-all``)

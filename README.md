@@ -113,7 +113,7 @@ the known issues. Software includes `sw/anm_cfar_regs.h` and
 | `dv/` | Top-level and chained testbenches (`tb/`), unit testbenches (`units/`), proofs (`formal/`), the Python reference models and case generators (`model/`), cases and seed lists (`tests/cases/`), the failing tests of the known issues (`tests/known_issues.tsv`), coverage exclusions (`coverage/`), RAM macro models (`models/`) and planted-fault runs (`mutants/`) |
 | `doc/` | Specifications, architecture, design review, verification plan, sign-off, release notes and known issues |
 | `scripts/` | Generators of the constant tables (log2, quarter-wave and twiddle tables) |
-| `syn/` | Timing constraints, the layout configuration and its hooks |
+| `syn/` | Timing constraints, the layout configuration and its hooks, and the timing script of the assembled blocks |
 | `sw/` | C register headers of both blocks |
 | `tools/` | Commands and versions of the simulator, synthesis, the router and equivalence |
 
@@ -141,16 +141,19 @@ summarizes them. `doc/signoff.rst` lists every target and where each case runs.
 | `make formal` | SymbiYosys proofs |
 | `make mutants-ci` | Planted-fault runs of `dv/mutants/mutants.tsv` |
 | `make test-full` | Every top-level case also in the simulator from unknown state, before a release |
-| `make pnr` | Layout and equivalence of every unit, then synthesis and a gate-level run of both blocks, before a release |
+| `make pnr` | Layout and equivalence of every unit, timing of each block assembled from its routed units, then synthesis and a gate-level run of both blocks, before a release |
 
 ## Measured results
 
 `make pnr` lays out each unit of both blocks on its own from one configuration
-(`syn/config.mk`) and one SDC (`syn/anm_cfar.sdc`), with `anm_os` at
-`MAX_TR=4`. The figures are of release 2.0.3, apart from a few runs on
-earlier trees with the same logic (`doc/signoff.rst` gives the tree and time
-of each run). Rates are complex samples a cycle at 200 cycles of
-read latency with 10% random read-data stalls.
+(`syn/config.mk`) and one SDC (`syn/anm_cfar.sdc`), at the size its top gives
+it, and times each block assembled from its routed units. The top-level wires
+and clock tree have no layout. That timing takes the top-level tree to balance
+the units and asks every path through a unit boundary to keep 400 ps of setup
+slack for the wires, which is not measured. The figures are of release 2.0.4,
+apart from a few runs on earlier trees with the same logic (`doc/signoff.rst`
+gives the tree and time of each run). Rates are complex samples a cycle at 200
+cycles of read latency with 10% random read-data stalls.
 
 | Figure | Make target | Measured | Required |
 |---|---|---|---|
@@ -175,12 +178,12 @@ read latency with 10% random read-data stalls.
 | Angle transform of a 128 x 8 look | `make test` (test-angle_fft) | 555 cycles | two samples a cycle |
 | Angle peak bins against a double-precision FFT | `make targets` (2,000 targets), `make targets-angle-full` (10,000) | none differ | equal outside the fixed-point bound |
 | Angle offsets and power, worst | as above | 1.29 and 1.18 LSB of 2^-12 bin, 0.59 and 0.61 LSB of power | 2^-9 bin (8 LSB), 2/256 dB |
-| CFAR top-level cases | `make test` | 179 cases and 18 seeds pass, 74 of them also in the simulator | all pass |
-| Every top-level case in both simulators | `make test-full` | 197 runs pass, 36 of 37 targets (targets-stagger is a known issue) | all pass |
+| CFAR top-level cases | `make test` | 181 cases and 18 seeds pass, 76 of them also in the simulator | all pass |
+| Every top-level case in both simulators | `make test-full` | 199 runs pass, 36 of 37 targets (targets-stagger is a known issue) | all pass |
 | Largest window, four looks at R = 512 | `make release-dir_wide_os2d_full` | pass | pass |
 | Constrained-random regression | `make random-long` | 100 of 100 seeds | all pass |
-| Angle top-level cases | `make test` (test-angle-top) | 49 cases and 3 seeds pass, 18 of them also in the simulator | all pass |
-| Every angle case in the simulator | `make test-angle-top-all` | 49 cases and 3 seeds pass | all pass |
+| Angle top-level cases | `make test` (test-angle-top) | 51 cases and 3 seeds pass, 20 of them also in the simulator | all pass |
+| Every angle case in the simulator | `make test-angle-top-all` | 51 cases and 3 seeds pass | all pass |
 | Angle random regression | `make random-angle-long` | 40 of 40 seeds | all pass |
 | Chained cases through both blocks | `make test` (test-chain) | 4 of 4 | all pass |
 | CFAR line and branch coverage | `make coverage` | 100% of 3,868 lines and 1,382 branches, 243 of 243 cover points | 90% of each, every cover point hit |
@@ -188,13 +191,15 @@ read latency with 10% random read-data stalls.
 | Angle block proofs | `make formal` | both unbounded | proved |
 | Planted faults | `make mutants-ci`, `make mutant-equiv` | 89 of 95 killed, 4 proved equivalent, 2 waived | all killed or equivalent, at most 2 waived |
 | Hold faults | `make hold-faults` | 25 of 25 caught | every row caught |
-| Layout of every unit at 320 MHz | `make pnr` | 19 of 19 routed, 0 DRC, worst setup +267.8 ps, worst hold +3.5 ps, in 33 minutes | every net routed, no DRC, no negative slack at WC and BC |
-| Layout of `anm_os` at full size | `make pnr-unit UNIT=anm_os PNR_PARAMS_anm_os=` | 442,932 cells, 0 DRC, worst setup +651.2 ps, worst hold +8.1 ps (release 2.0.2 RTL) | as above |
-| Equivalence of each routed netlist with its RTL | `make pnr` | 19 of 19 proved | proved |
-| CFAR block synthesis at 3,125 ps | `make synth` | +25.4 ps, 962,699 cells | no negative slack |
-| Angle block synthesis at 3,125 ps | `make synth-angle` | +244.5 ps, 199,795 cells | no negative slack |
+| Layout of every unit at 320 MHz | `make pnr` | 21 of 21 routed, 0 DRC, worst setup +267.8 ps, worst hold +3.5 ps | every net routed, no DRC, no negative slack at WC and BC |
+| Largest unit, `anm_os` at full size | `make pnr` | 442,662 cells, 0 DRC, worst setup +713.2 ps, worst hold +7.5 ps | as above |
+| CFAR block assembled from its routed units | `make pnr` (pnr-top-timing) | worst setup +489.2 ps and hold +3.5 ps, and +696.1 ps and +4.9 ps through a unit boundary | no negative slack at WC and BC, and 400 ps of setup slack through a unit boundary |
+| Angle block assembled from its routed units | `make pnr` (pnr-top-timing) | worst setup +849.5 ps and hold +5.8 ps, and +924.3 ps and +6.4 ps through a unit boundary | no negative slack at WC and BC, and 400 ps of setup slack through a unit boundary |
+| Equivalence of each routed netlist with its RTL | `make pnr` | 21 of 21 proved | proved |
+| CFAR block synthesis at 3,125 ps | `make synth` | +25.4 ps on the timed netlist, +5 ps by the layout estimate, 962,699 cells | no negative slack or estimate, clock within reach |
+| Angle block synthesis at 3,125 ps | `make synth-angle` | +244.5 ps on the timed netlist, +240 ps by the layout estimate, 199,795 cells | no negative slack or estimate, clock within reach |
 | Synthesized netlists from unknown state | `make gate`, `make gate-angle` | ca_one_look and grid_32x2 pass, every control output known after reset | pass |
-| CI on two cores | `.ci/run` (`make ci`) | 80 min 43 s | aim of half an hour (known issue) |
+| CI on two cores | `.ci/run` (`make ci`) | 105 min 30 s | aim of half an hour, at most 100 minutes (known issue) |
 
 No known issue corrupts data or hangs either block. The missed target, the CI
 time and the limits of the proofs and tests are in `doc/known_issues.rst`.
